@@ -1,0 +1,172 @@
+Microarchitecture
+=================
+
+This manual describes how the units of Epernay-BC are joined inside ``ep_bc``.
+What is seen at the ports, registers and message RAM is specified in the
+interface specification (``interface.rst``). Types, widths and enums are
+defined once in ``ep_pkg`` and the register map in ``ep_reg_pkg``.
+
+Clock, reset and time
+---------------------
+
+The block has one clock. ``ep_rst_sync`` samples ``rst_ni`` through two flops
+and drives the internal reset ``rst_n``, so the core enters and leaves reset
+two clocks after ``rst_ni`` changes. Every control flop has an asynchronous
+active-low reset on ``rst_n``. Because ``rst_n`` changes only after a clock
+edge, the pins of the message RAM never change inside the macro's setup and
+hold window when ``rst_ni`` falls. The transmitter output flops alone are
+reset by ``rst_ni`` directly, so both transmitters are inhibited at once.
+
+Pin times
+~~~~~~~~~
+
+A time point is the value of ``chip_time_i`` in the first cycle in which a pin
+shows the new level. For an output this is the cycle after the clock edge that
+loaded the output flop. For an input it is the cycle in which the new level is
+first present at ``rx_p_i``/``rx_n_i``. The frame time (``frame_t.now``) is 0
+in the cycle after the tick edge and counts up by one per clock.
+
+Frame time base
+~~~~~~~~~~~~~~~
+
+``ep_sched`` drives ``frame_t`` to the encoders and the host.
+
+========= ===================================================================
+Field     Meaning
+========= ===================================================================
+tick      ``sync_i`` is high in this cycle and is taken as a frame tick, so
+          the next edge is ``T0``
+running   frames are running (``ENABLE`` set and ``START_TIME`` reached)
+frame     frame sequence number, incremented at every tick edge
+now       frame time, 0 in the cycle after the tick edge
+========= ===================================================================
+
+A ``target_t`` names the frame number and offset of a scheduled start, or
+``asap``. An encoder holding a first word whose target is not ``asap`` may
+start only when the next values of ``frame`` and ``now`` (``tick`` taken into
+account) equal the target frame with ``now`` at least the target offset. The
+pins then show the sync in the cycle in which ``now`` equals the offset, so a
+start at offset 0 is in the first cycle of the frame.
+
+Message RAM ports
+-----------------
+
+Every block requester has one ``ram_req_t``/``ram_rsp_t`` pair into the
+arbiter in ``ep_host``.
+
+* ``req`` is held, with ``write``, ``addr``, ``wdata`` and ``lanes``
+  unchanged, until ``gnt`` is high in the same cycle. A new request may follow
+  in the next cycle.
+* ``lanes`` enables the four 16-bit lanes of a write (lane 0 is bits 15:0).
+* A read returns ``rdata`` with ``rvalid`` exactly ``RamReadLatency`` cycles
+  after its grant cycle. Accesses of one requester complete in grant order.
+* Priority inside the block class is sequencer, health table, scheduler, then
+  the host's own end and log writer. The host's AXI accesses alternate with
+  the block class when both wait, so either waits at most two cycles.
+
+Events
+------
+
+Each unit that logs has one ``event_t`` port with ``valid``/``ready``. A
+unit holds ``valid`` and the event until ``ready``. The host time-tags an
+event with ``chip_time_i`` in its acceptance cycle, unless the unit supplies a
+tag field in ``detail``.
+
+Scheduler to retry engine
+-------------------------
+
+* ``offer_valid``/``offer_ready``: one ``offer_t``. The retry engine is ready
+  only when no message is in flight, its last end report has been taken, and
+  the health table is not busy. The offer kind is ``OFFER_RUN`` for a message
+  to run, ``OFFER_SKIP`` for an entry that ends at once as skipped, or
+  ``OFFER_FAIL`` for one that ends at once with ``fail_outcome``. Skips and
+  immediate failures go through the retry engine so that every end has one
+  path to the host.
+* ``busy`` is high from acceptance until the end report has been taken.
+* ``started`` pulses once per message, in the cycle its first sync is on the
+  pins.
+* ``withdraw`` is a one-cycle pulse asking to withdraw the accepted message.
+  ``withdraw_requeue`` qualifies it: the message returns to the scheduler
+  with no end report (an aperiodic message that no longer fits). Otherwise it
+  ends as skipped. After a withdraw exactly one of two things follows:
+  ``started`` (in the same or a later cycle, the start won) or ``withdrawn``.
+  A withdraw that meets ``started`` in the same cycle is ignored.
+
+Retry engine to sequencer
+-------------------------
+
+* ``arm_valid``/``arm_ready``: one ``attempt_t``. The sequencer is ready only
+  when idle.
+* The sequencer hands the first command word to the chosen encoder at once,
+  with ``word_first``, the target and the attempt's timing.
+* ``abort`` pulses to drop an armed attempt that has not started.
+  ``aborted`` answers it when the attempt was dropped. If the start won,
+  ``started`` comes instead and the attempt runs to its end.
+* ``started`` pulses in the start cycle of every attempt.
+* ``done_valid`` pulses once per attempt that started, or that ended without
+  starting because of a fail-safe inhibit, with an ``attempt_result_t``.
+  The retry engine always takes it.
+* ``deadline`` pulses in the cycle of every timeout instant ``D`` and
+  restarts both gap timers.
+
+The sequencer decides that no response came at ``D + DecConfirmDelay``, when
+any sync with ``S <= D`` has been confirmed by the decoder.
+
+Encoder
+-------
+
+* ``word_valid``/``word_ready`` carry one ``tx_word_t``. The encoder holds one
+  word besides the one it is sending. A word that arrives before the current
+  word's parity ends is sent contiguously. When no word is waiting at that
+  point the transmission ends.
+* A word with ``word_first`` waits until its target is reached, the gap has
+  expired, ``hold`` is low, and no fail-safe inhibit applies. ``abort`` drops
+  it if it has not started.
+* ``started`` pulses in the start cycle, ``mid_parity`` in the pin cycle of
+  every word's mid-parity crossing (word start plus ``MidParityClks``),
+  ``active`` is high while the pins are not idle, and ``end`` pulses in the
+  first idle cycle after the last parity bit.
+* The gap timer restarts on ``gap_restart`` (an activity end, ``D`` or a
+  fail-safe trip, each in its own pin cycle) and on ``gap_restart_rx`` (a
+  received word's end, reported ``DecEndDelay`` cycles after its pin time,
+  which the timer accounts for). A start is allowed at the earliest in the
+  cycle ``GAP`` clocks after the reference cycle. ``gap_left`` counts the
+  clocks still to wait and is 0 once a start is allowed.
+* ``failsafe_trip`` pulses when the transmitter has been active for
+  ``FAILSAFE`` clocks. The encoder then idles its pins and discards words until
+  the next ``word_first``.
+
+Decoder
+-------
+
+* The decoder synchronizes ``rx_p_i`` and ``rx_n_i`` through ``ep_sync_2ff``.
+* ``sync_valid`` pulses when a valid sync is confirmed, with its type and its
+  tag, the pin time of the mid-sync crossing.
+* ``word_valid`` pulses once per received word, valid or not, with its data,
+  error flags, sync type, tag and a flag that says it followed the previous
+  word with no gap.
+* ``hold`` is high for at most one sync decision time after a line-activity
+  onset that is not the block's own echo, and from a confirmed sync until the
+  response ends.
+* ``receiving`` is high from a confirmed sync until the response ends.
+* ``end`` pulses ``DecEndDelay`` cycles after the pin time of each received
+  word's end (mid-sync plus 1184).
+* ``blank`` (the own encoder's ``active``) makes the decoder ignore its input
+  while the encoder transmits and for ``DecBlankClks`` after.
+
+Ends, ping-pong and health
+--------------------------
+
+* ``end_valid``/``end_ready`` carry one ``end_report_t`` per message from the
+  retry engine to the host. The host writes the result row, updates the
+  ping-pong flops when ``buffer_valid`` is set, updates the counters and logs
+  the end.
+* ``pp_index``/``pp_state`` is a combinational look-up of the ping-pong
+  flops, which also hold a copy of each descriptor's swap toggle. The host
+  updates that copy on every host write of a configuration row, direct or by
+  commit, so the retry engine reads the host's latest toggle at acceptance.
+* ``health_valid``/``health_ready`` carry one ``health_event_t``. The health
+  table keeps ``busy`` high until every taken event has updated its entry and
+  the demoted bitmap.
+* ``health_req`` asks for a snapshot or, with ``health_restore``, a restore
+  of one entry. The host holds it until ``health_ack``.

@@ -1,0 +1,13 @@
+pkg/ep_pkg.sv
+pkg/ep_reg_pkg.sv
+lib/ep_sync_2ff.sv
+lib/ep_rst_sync.sv
+lib/ep_sram_2048x64.sv
+enc/ep_mnch_enc.sv
+dec/ep_mnch_dec.sv
+seq/ep_msg_seq.sv
+retry/ep_retry.sv
+health/ep_health.sv
+sched/ep_sched.sv
+host/ep_host.sv
+top/ep_bc.sv

@@ -1,0 +1,6 @@
+module ep_rst_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+endmodule

@@ -1,0 +1,36 @@
+module ep_retry
+  import ep_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  offer_valid_i,
+  input  offer_t                offer_i,
+  output logic                  offer_ready_o,
+  input  logic                  withdraw_i,
+  input  logic                  withdraw_requeue_i,
+  output logic                  busy_o,
+  output logic                  started_o,
+  output logic                  withdrawn_o,
+  output desc_index_t           pp_index_o,
+  input  pp_state_t             pp_state_i,
+  input  logic [NumBuses-1:0][NumRts-1:0] demoted_i,
+  input  logic                  health_busy_i,
+  output logic                  health_valid_o,
+  output health_event_t         health_o,
+  input  logic                  health_ready_i,
+  output logic                  arm_valid_o,
+  output attempt_t              arm_o,
+  input  logic                  arm_ready_i,
+  output logic                  abort_o,
+  input  logic                  aborted_i,
+  input  logic                  seq_started_i,
+  input  logic                  done_valid_i,
+  input  attempt_result_t       done_i,
+  output logic                  end_valid_o,
+  output end_report_t           end_o,
+  input  logic                  end_ready_i,
+  output logic                  event_valid_o,
+  output event_t                event_o,
+  input  logic                  event_ready_i
+);
+endmodule
