@@ -1,0 +1,40 @@
+# Epernay-BC build and test targets
+NPROC ?= $(shell nproc)
+SEED ?= 1
+export SEED
+
+include tools/tools.mk
+include dv/top.mk
+include dv/unit/dec/dec.mk
+include dv/model/model.mk
+
+RTL_FILES := rtl/ep_bc.f
+SRAM_MODEL := $(IHP_SRAM)/verilog/$(SRAM_MACRO).v
+
+.PHONY: ci lint lint-sim lint-synth elab test synth clean
+
+ci: lint elab test
+
+# lint: both shipped builds, simulation and synthesis
+lint: lint-sim lint-synth
+
+lint-sim:
+	verilator --lint-only -Wall -Irtl/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) --top-module ep_bc
+	slang -Irtl/pkg -F $(RTL_FILES) --top ep_bc -Werror=default --quiet
+
+lint-synth:
+	verilator --lint-only -Wall -DSYNTHESIS -Irtl/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) \
+	  $(SRAM_MODEL) --top-module ep_bc -Wno-fatal-for-lib
+	slang -DSYNTHESIS -Irtl/pkg -F $(RTL_FILES) -v $(SRAM_MODEL) --top ep_bc --quiet
+
+elab:
+	$(ELAB_CMD)
+
+test: test-dec test-top
+
+synth:
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+clean:
+	rm -rf build
