@@ -1,0 +1,24 @@
+# tool commands; everything that names a tool stays in this folder
+
+PDK_ROOT ?= /opt/pdk
+IHP_STDCELL := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+IHP_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACRO := RM_IHPSG13_1P_2048x64_c2_bm_bist
+
+SIM_RUN := tools/cocotb-run.sh
+# poppy starts every flop of the design from a random two-state value with this
+SIM_RANDOM_INIT_ARGS = --two-state=random:$(SEED) --two-state-module ep_bc
+
+ELAB_CMD = gatesyn lint --top ep_bc --rules chip --no-latches --check-all \
+  --ours $(IHP_SRAM)/verilog/$(SRAM_MACRO).v --blackbox $(SRAM_MACRO) \
+  -I rtl/pkg -F rtl/ep_bc.f
+
+SYNTH_DIR := build/synth
+SYNTH_CMD = gatesyn --top ep_bc \
+  --lib $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  --lib $(IHP_SRAM)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib \
+  --lef $(IHP_STDCELL)/lef/sg13g2_tech.lef --lef $(IHP_STDCELL)/lef/sg13g2_stdcell.lef \
+  --lef $(IHP_SRAM)/lef/$(SRAM_MACRO).lef \
+  --sdc syn/ep_bc.sdc --same-polarity --threads $(NPROC) \
+  --blackbox $(SRAM_MACRO) -I rtl/pkg -o $(SYNTH_DIR)/ep_bc.v \
+  $(IHP_SRAM)/verilog/$(SRAM_MACRO).v -F rtl/ep_bc.f
