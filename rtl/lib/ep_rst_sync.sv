@@ -5,7 +5,10 @@ module ep_rst_sync (
 );
 
   logic meta_q;
+  // the internal reset is also read by the disable clause of every assertion
+  /* verilator lint_off SYNCASYNCNET */
   logic sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // both edges of the internal reset follow a clock edge, so the message ram
   // pins never move inside the macro's setup and hold window when rst_ni falls
