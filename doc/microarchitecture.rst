@@ -16,6 +16,9 @@ active-low reset on ``rst_n``. Because ``rst_n`` changes only after a clock
 edge, the pins of the message RAM never change inside the macro's setup and
 hold window when ``rst_ni`` falls. The transmitter output flops alone are
 reset by ``rst_ni`` directly, so both transmitters are inhibited at once.
+The synchronizer flops have no reset of their own, so after power-up
+``rst_n`` is unknown until the clock has sampled ``rst_ni`` low twice.
+``rst_ni`` must therefore be held low for at least two clock edges.
 
 Pin times
 ~~~~~~~~~
