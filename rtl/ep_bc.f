@@ -4,6 +4,7 @@ lib/ep_sync_2ff.sv
 lib/ep_rst_sync.sv
 lib/ep_sram_2048x64.sv
 enc/ep_mnch_enc.sv
+dec/ep_mnch_dec_filter.sv
 dec/ep_mnch_dec.sv
 seq/ep_msg_seq.sv
 retry/ep_retry.sv

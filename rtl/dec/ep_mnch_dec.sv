@@ -1,19 +1,515 @@
+`include "ep_assert.svh"
+
 module ep_mnch_dec
   import ep_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  chip_time_t time_i,
-  input  logic       rx_p_i,
-  input  logic       rx_n_i,
-  input  logic       blank_i,
-  output logic       sync_valid_o,
-  output sync_e      sync_type_o,
-  output chip_time_t sync_tag_o,
-  output logic       word_valid_o,
-  output rx_word_t   word_o,
-  output logic       hold_o,
-  output logic       receiving_o,
-  output logic       end_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  chip_time_t time_i,
+    input  logic       rx_p_i,
+    input  logic       rx_n_i,
+    input  logic       blank_i,
+    output logic       sync_valid_o,
+    output sync_e      sync_type_o,
+    output chip_time_t sync_tag_o,
+    output logic       word_valid_o,
+    output rx_word_t   word_o,
+    output logic       hold_o,
+    output logic       receiving_o,
+    output logic       end_o
 );
+
+  localparam int unsigned SyncStages = 2;
+  localparam int unsigned FilterSamples = 4;
+
+  // sync qualification, in clocks
+  localparam int unsigned ConfirmClks = 76;
+  localparam int unsigned FirstHalfMaxClks = 116;
+  localparam int unsigned SyncToEndClks = SyncToParityClks + HalfBitClks;
+
+  // half-bit grid: a slot is one half-bit, numbered from the start of the sync
+  localparam int unsigned WordSlots = WordClks / HalfBitClks;
+  localparam int unsigned SlotW = $clog2(WordSlots);
+  localparam int unsigned PhaseW = $clog2(2 * HalfBitClks);
+  localparam int unsigned RunW = SlotW + PhaseW - 1;
+  localparam int unsigned SecondW = $clog2(ConfirmClks + 1);
+  localparam int unsigned DataBits = 16;
+  localparam int unsigned BitIndexW = $clog2(DataBits + 1);
+  localparam int unsigned DataIndexW = $clog2(DataBits);
+  localparam logic [SlotW-1:0] MidSyncSlot = SlotW'(MidSyncClks / HalfBitClks);
+  localparam logic [SlotW-1:0] FirstDataSlot = SlotW'(2 * MidSyncClks / HalfBitClks);
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(WordSlots - 1);
+  localparam logic [PhaseW-1:0] PhaseStep = PhaseW'(2);
+  localparam logic [PhaseW-2:0] CentreClk = (PhaseW - 1)'(HalfBitClks / 2);
+
+  localparam int unsigned BlankW = $clog2(DecBlankClks + 1);
+  localparam int unsigned EndLoad = SyncToEndClks + DecEndDelay - DecInputLatency - ConfirmClks;
+  localparam int unsigned EndW = $clog2(EndLoad + 1);
+
+  typedef enum logic [1:0] {
+    LINE_IDLE = 2'b00,
+    LINE_LOW  = 2'b01,
+    LINE_HIGH = 2'b10,
+    LINE_BAD  = 2'b11
+  } line_e;
+
+  typedef enum logic [2:0] {
+    ST_LISTEN,
+    ST_FIRST,
+    ST_SECOND,
+    ST_DATA,
+    ST_TAIL
+  } state_e;
+
+  // the tag arithmetic below depends on these latencies
+  if (DecInputLatency != SyncStages + FilterSamples) begin : gen_latency_check
+    $error("DecInputLatency must be the synchronizer and filter latency");
+  end
+  if (DecConfirmDelay != DecInputLatency + ConfirmClks) begin : gen_confirm_check
+    $error("DecConfirmDelay must be the input latency plus the confirmation time");
+  end
+
+  // input filter
+  logic [1:0] line_raw;
+  logic [1:0] line_next_raw;
+  logic line_change;
+  line_e line;
+  line_e line_next;
+
+  ep_mnch_dec_filter #(
+      .Samples(FilterSamples)
+  ) u_filter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rx_p_i     (rx_p_i),
+      .rx_n_i     (rx_n_i),
+      .line_next_o(line_next_raw),
+      .line_o     (line_raw),
+      .change_o   (line_change)
+  );
+
+  assign line = line_e'(line_raw);
+  assign line_next = line_e'(line_next_raw);
+
+  // pin time of the level now at the filter output
+  chip_time_t pin_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_time_q <= '0;
+    end else begin
+      pin_time_q <= time_i - TimeW'(DecInputLatency - 1);
+    end
+  end
+
+  // blanking after the own transmission
+  logic [BlankW-1:0] blank_count_q;
+  logic blanked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blank_count_q <= '0;
+    end else if (blank_i) begin
+      blank_count_q <= BlankW'(DecBlankClks);
+    end else if (blank_count_q != '0) begin
+      blank_count_q <= blank_count_q - BlankW'(1);
+    end
+  end
+
+  assign blanked = blank_i || (blank_count_q != '0);
+
+  // receiver state
+  state_e state_q;
+  state_e state_d;
+  line_e first_level_q;
+  line_e first_level_d;
+  logic contiguous_next_q;
+  logic contiguous_next_d;
+  logic pending_q;
+  logic pending_d;
+  logic receiving_q;
+  logic receiving_d;
+  logic [SecondW-1:0] second_q;
+  logic [SecondW-1:0] second_d;
+
+  // half-bit grid
+  logic [PhaseW-1:0] phase_q;
+  logic [PhaseW-1:0] phase_d;
+  logic [SlotW-1:0] slot_q;
+  logic [SlotW-1:0] slot_d;
+  logic [PhaseW-1:0] phase_error;
+  logic [PhaseW-1:0] phase_base;
+  logic [PhaseW:0] phase_sum;
+
+  // word being assembled
+  chip_time_t tag_q;
+  sync_e sync_q;
+  logic contiguous_q;
+  logic [DataBits-1:0] data_q;
+  logic parity_q;
+  line_e first_half_q;
+  logic err_manchester_q;
+  logic [BitIndexW-1:0] bit_index;
+  logic [DataIndexW-1:0] data_index;
+  logic bit_value;
+  logic bit_valid;
+
+  // outputs
+  logic sync_valid_q;
+  logic word_valid_q;
+  rx_word_t word_q;
+  rx_word_t word_d;
+  logic [EndW-1:0] end_count_q;
+  logic end_q;
+
+  // events of this cycle
+  logic onset;
+  logic signal;
+  logic crossing;
+  logic centre;
+  logic [RunW-1:0] first_clks;
+  logic grid_start;
+  logic grid_follow;
+  logic mid_sync;
+  logic confirm;
+  logic sample;
+  logic deliver;
+  logic short_word;
+  logic overrun;
+  logic listen;
+
+  assign onset = (line == LINE_IDLE) && (line_next != LINE_IDLE);
+  assign signal = (line == LINE_HIGH) || (line == LINE_LOW);
+  assign crossing = line_change && signal;
+  assign centre = (phase_q[PhaseW-1:1] == CentreClk);
+  assign first_clks = {slot_q, phase_q[PhaseW-1:1]};
+
+  // sequence of a word
+  always_comb begin
+    state_d = state_q;
+    first_level_d = first_level_q;
+    contiguous_next_d = contiguous_next_q;
+    pending_d = pending_q;
+    receiving_d = receiving_q;
+    second_d = (second_q == '1) ? second_q : second_q + SecondW'(1);
+    grid_start = 1'b0;
+    grid_follow = 1'b0;
+    mid_sync = 1'b0;
+    confirm = 1'b0;
+    sample = 1'b0;
+    deliver = 1'b0;
+    short_word = 1'b0;
+    overrun = 1'b0;
+    listen = 1'b0;
+
+    unique case (state_q)
+      ST_LISTEN: begin
+        listen = 1'b1;
+      end
+
+      // first sync half, from an onset or from the end of the previous word
+      ST_FIRST: begin
+        if (signal && (line == first_level_q)) begin
+          if (first_clks > RunW'(FirstHalfMaxClks)) begin
+            listen = 1'b1;
+          end else if (pending_q && (first_clks == RunW'(ConfirmClks))) begin
+            deliver   = 1'b1;
+            pending_d = 1'b0;
+          end
+        end else if (signal && (first_clks >= RunW'(ConfirmClks))) begin
+          mid_sync = 1'b1;
+          second_d = SecondW'(1);
+          state_d  = ST_SECOND;
+          if (pending_q) begin
+            deliver   = 1'b1;
+            pending_d = 1'b0;
+          end
+        end else begin
+          // a pending word was followed by activity that is not a sync
+          deliver = pending_q;
+          overrun = pending_q;
+          listen  = 1'b1;
+        end
+      end
+
+      ST_SECOND: begin
+        if (line != first_level_q && signal) begin
+          if (second_q == SecondW'(ConfirmClks - 1)) begin
+            confirm = 1'b1;
+            receiving_d = 1'b1;
+            state_d = ST_DATA;
+          end
+        end else begin
+          listen = 1'b1;
+        end
+      end
+
+      ST_DATA: begin
+        grid_follow = crossing;
+        if (centre && (slot_q >= FirstDataSlot)) begin
+          if (line == LINE_IDLE) begin
+            deliver = 1'b1;
+            short_word = 1'b1;
+            listen = 1'b1;
+          end else begin
+            sample = 1'b1;
+            if (slot_q == LastSlot) begin
+              state_d = ST_TAIL;
+            end
+          end
+        end
+      end
+
+      // after the parity bit: the line goes idle or the next sync begins
+      ST_TAIL: begin
+        if (line == LINE_IDLE) begin
+          deliver = 1'b1;
+          listen  = 1'b1;
+        end else begin
+          grid_follow = crossing;
+          if (centre && (slot_q == '0)) begin
+            if (signal) begin
+              first_level_d = line;
+              contiguous_next_d = 1'b1;
+              pending_d = 1'b1;
+              state_d = ST_FIRST;
+            end else begin
+              deliver = 1'b1;
+              overrun = 1'b1;
+              listen  = 1'b1;
+            end
+          end
+        end
+      end
+
+      default: begin
+        listen = 1'b1;
+      end
+    endcase
+
+    // back to listening; an onset in the same cycle is taken at once
+    if (listen) begin
+      pending_d = 1'b0;
+      receiving_d = 1'b0;
+      state_d = ST_LISTEN;
+      if (onset) begin
+        first_level_d = line_next;
+        contiguous_next_d = 1'b0;
+        grid_start = 1'b1;
+        state_d = ST_FIRST;
+      end
+    end
+
+    if (blanked) begin
+      state_d = ST_LISTEN;
+      pending_d = 1'b0;
+      receiving_d = 1'b0;
+      grid_start = 1'b0;
+      mid_sync = 1'b0;
+      confirm = 1'b0;
+      sample = 1'b0;
+      deliver = 1'b0;
+    end
+  end
+
+  // grid tracking
+  // every crossing moves the grid halfway towards itself; the mid-sync
+  // crossing is pinned to its own grid point, early or late
+  always_comb begin
+    phase_error = phase_q;
+    if (mid_sync) begin
+      if (slot_q == MidSyncSlot) begin
+        phase_error = phase_q[PhaseW-1] ? {1'b0, {(PhaseW - 1) {1'b1}}} : phase_q;
+      end else begin
+        phase_error = phase_q[PhaseW-1] ? phase_q : {1'b1, {(PhaseW - 1) {1'b0}}};
+      end
+    end
+  end
+
+  assign phase_base = (grid_follow || mid_sync) ? {phase_error[PhaseW-1], phase_error[PhaseW-1:1]}
+                                                : phase_q;
+  assign phase_sum = {1'b0, phase_base} + {1'b0, PhaseStep};
+
+  always_comb begin
+    phase_d = phase_sum[PhaseW-1:0];
+    slot_d  = slot_q;
+    if (phase_sum[PhaseW]) begin
+      slot_d = (slot_q == LastSlot) ? '0 : slot_q + SlotW'(1);
+    end
+    if (grid_start) begin
+      phase_d = '0;
+      slot_d  = '0;
+    end
+  end
+
+  // bit decision from the two half-bit samples
+  assign bit_index = BitIndexW'((slot_q - FirstDataSlot) >> 1);
+  assign data_index = DataIndexW'(DataBits - 1) - bit_index[DataIndexW-1:0];
+  assign bit_value = (first_half_q == LINE_HIGH);
+  assign bit_valid = ((first_half_q == LINE_HIGH) && (line == LINE_LOW))
+                  || ((first_half_q == LINE_LOW) && (line == LINE_HIGH));
+
+  always_comb begin
+    word_d = '0;
+    word_d.err_manchester = err_manchester_q;
+    word_d.err_parity = !short_word && !(^{data_q, parity_q});
+    word_d.err_bit_count = short_word || overrun;
+    word_d.contiguous = contiguous_q;
+    word_d.sync = sync_q;
+    word_d.data = data_q;
+    word_d.tag = tag_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_LISTEN;
+      first_level_q <= LINE_IDLE;
+      contiguous_next_q <= 1'b0;
+      pending_q <= 1'b0;
+      receiving_q <= 1'b0;
+      second_q <= '0;
+      phase_q <= '0;
+      slot_q <= '0;
+    end else begin
+      state_q <= state_d;
+      first_level_q <= first_level_d;
+      contiguous_next_q <= contiguous_next_d;
+      pending_q <= pending_d;
+      receiving_q <= receiving_d;
+      second_q <= second_d;
+      phase_q <= phase_d;
+      slot_q <= slot_d;
+    end
+  end
+
+  // word assembly
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+      sync_q <= SYNC_DATA;
+      contiguous_q <= 1'b0;
+      data_q <= '0;
+      parity_q <= 1'b0;
+      first_half_q <= LINE_IDLE;
+      err_manchester_q <= 1'b0;
+    end else if (mid_sync) begin
+      tag_q <= pin_time_q;
+      sync_q <= (first_level_q == LINE_HIGH) ? SYNC_CMD : SYNC_DATA;
+      contiguous_q <= contiguous_next_q;
+      data_q <= '0;
+      parity_q <= 1'b0;
+      err_manchester_q <= 1'b0;
+    end else if (sample) begin
+      if (!slot_q[0]) begin
+        first_half_q <= line;
+      end else begin
+        if (!bit_valid) begin
+          err_manchester_q <= 1'b1;
+        end
+        if (bit_index == BitIndexW'(DataBits)) begin
+          parity_q <= bit_value;
+        end else begin
+          data_q[data_index] <= bit_value;
+        end
+      end
+    end
+  end
+
+  // outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_valid_q <= 1'b0;
+      word_valid_q <= 1'b0;
+      word_q <= '0;
+      end_count_q <= '0;
+      end_q <= 1'b0;
+    end else begin
+      sync_valid_q <= confirm;
+      word_valid_q <= deliver;
+      if (deliver) begin
+        word_q <= word_d;
+      end
+      if (blanked) begin
+        end_count_q <= '0;
+      end else if (confirm) begin
+        end_count_q <= EndW'(EndLoad);
+      end else if (end_count_q != '0) begin
+        end_count_q <= end_count_q - EndW'(1);
+      end
+      end_q <= !blanked && (end_count_q == EndW'(1));
+    end
+  end
+
+  assign sync_valid_o = sync_valid_q && !blanked;
+  assign sync_type_o = sync_q;
+  assign sync_tag_o = tag_q;
+  assign word_valid_o = word_valid_q && !blanked;
+  assign word_o = word_q;
+  assign receiving_o = receiving_q && !blanked;
+  assign hold_o = !blanked && (receiving_q || (state_q == ST_FIRST) || (state_q == ST_SECOND)
+                               || ((state_q == ST_LISTEN) && onset));
+  assign end_o = end_q && !blanked;
+
+`ifndef SYNTHESIS
+  logic checked;
+  assign checked = (rst_ni === 1'b1);
+
+  // words owed to confirmed syncs, and the tag of the last confirmed sync
+  localparam int unsigned OwedW = $clog2(WordClks);
+  logic owed_q;
+  logic [OwedW-1:0] owed_clks_q;
+  chip_time_t end_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= 1'b0;
+      owed_clks_q <= '0;
+      end_tag_q <= '0;
+    end else begin
+      if (sync_valid_o) begin
+        owed_q <= 1'b1;
+        owed_clks_q <= '0;
+        end_tag_q <= sync_tag_o;
+      end else if (word_valid_o || blanked) begin
+        owed_q <= 1'b0;
+      end else if (owed_q && (owed_clks_q != '1)) begin
+        owed_clks_q <= owed_clks_q + OwedW'(1);
+      end
+    end
+  end
+
+  `EP_ASSERT(SyncBeforeWord_A, word_valid_o |-> owed_q, clk_i, checked)
+  `EP_ASSERT(OneWordPerSync_A, sync_valid_o |-> !owed_q, clk_i, checked)
+  `EP_ASSERT(WordInTime_A, owed_q |-> owed_clks_q < OwedW'(SyncToEndClks + FirstHalfMaxClks),
+             clk_i, checked)
+  `EP_ASSERT(TagAtMidSync_A, sync_valid_o |-> time_i - sync_tag_o == TimeW'(DecConfirmDelay),
+             clk_i, checked)
+  `EP_ASSERT(EndAfterTag_A, end_o |-> time_i - end_tag_q == TimeW'(SyncToEndClks + DecEndDelay),
+             clk_i, checked)
+  `EP_ASSERT(HoldWhileReceiving_A, receiving_o |-> hold_o, clk_i, checked)
+  `EP_ASSERT(ReceivingFromSync_A, receiving_o && !$past(receiving_o) |-> sync_valid_o, clk_i,
+             checked)
+  `EP_ASSERT(QuietWhenBlanked_A,
+             blanked |-> !(sync_valid_o || word_valid_o || hold_o || receiving_o || end_o), clk_i,
+             checked)
+  `EP_ASSERT(PendingInFirstHalf_A, pending_q |-> state_q == ST_FIRST && receiving_q, clk_i, checked)
+  `EP_ASSERT(ReceivingInWord_A, state_q inside {ST_DATA, ST_TAIL} |-> receiving_q, clk_i, checked)
+  `EP_ASSERT(SlotInWord_A, slot_q < SlotW'(WordSlots), clk_i, checked)
+  `EP_ASSERT_KNOWN(InputsKnown_A, {blank_i, time_i}, clk_i, checked)
+  `EP_ASSERT_KNOWN(ControlKnown_A, {sync_valid_o, word_valid_o, hold_o, receiving_o, end_o}, clk_i,
+                   checked)
+  `EP_ASSERT_KNOWN(SyncKnown_A, sync_valid_o ? {sync_type_o, sync_tag_o} : '0, clk_i, checked)
+  `EP_ASSERT_KNOWN(WordKnown_A, word_valid_o ? word_o : '0, clk_i, checked)
+
+  `EP_COVER(ContiguousWord_C, word_valid_o && word_o.contiguous, clk_i, checked)
+  `EP_COVER(ManchesterError_C, word_valid_o && word_o.err_manchester, clk_i, checked)
+  `EP_COVER(ParityError_C, word_valid_o && word_o.err_parity, clk_i, checked)
+  `EP_COVER(ShortWord_C, deliver && short_word, clk_i, checked)
+  `EP_COVER(Overrun_C, deliver && overrun, clk_i, checked)
+  `EP_COVER(WordAtNextMidSync_C, deliver && mid_sync, clk_i, checked)
+  `EP_COVER(FirstHalfFails_C, state_q == ST_FIRST && listen && !pending_q, clk_i, checked)
+  `EP_COVER(SecondHalfFails_C, state_q == ST_SECOND && listen, clk_i, checked)
+  `EP_COVER(BlankedWhileReceiving_C, receiving_q && blank_i, clk_i, checked)
+`endif
+
 endmodule

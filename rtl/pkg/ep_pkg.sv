@@ -61,8 +61,8 @@ package ep_pkg;
 
   // fixed latencies shared between units
   localparam int unsigned RamReadLatency = 2;
-  localparam int unsigned DecInputLatency = 4;
-  localparam int unsigned DecConfirmDelay = 88;
+  localparam int unsigned DecInputLatency = 6;
+  localparam int unsigned DecConfirmDelay = 82;
   localparam int unsigned DecEndDelay = 2;
   localparam int unsigned DecBlankClks = 64;
 
