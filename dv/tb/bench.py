@@ -1,0 +1,124 @@
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge, Timer
+
+from axi import AxiLite, Backpressure, Host
+from bus import PERIOD_PS, LineMonitor, TimeBase
+from regs import REGS
+from rt import RtSet
+
+
+class Bench:
+    """The block with its clock, time base, sync generator, host and RTs."""
+
+    def __init__(self, dut, seed=1, backpressure=None):
+        self.dut = dut
+        self.seed = seed
+        self.random = random.Random(seed)
+        self.xcvr_delay_ps = int(dut.XcvrDelayPs.value)
+        self.timebase = TimeBase(dut)
+        self.axi = AxiLite(dut, backpressure=backpressure or Backpressure(seed))
+        self.host = Host(self.axi)
+        self.lines = [LineMonitor(dut.line_a, 0), LineMonitor(dut.line_b, 1)]
+        self.pins = [LineMonitor(dut.pins_a, 0, strict=True, pins=True),
+                     LineMonitor(dut.pins_b, 1, strict=True, pins=True)]
+        self.rts = None
+        self.log = None
+
+    async def start(self, time=None, reset_cycles=10):
+        self.axi.idle()
+        self.dut.rst_n.value = 0
+        start = time if time is not None else (1 << 40) + self.random.randrange(1 << 32)
+        await self.timebase.load(start)
+        for monitor in self.lines + self.pins:
+            monitor.start()
+        self.rts = RtSet(self, seed=self.seed)
+        await self.reset(reset_cycles)
+
+    async def reset(self, cycles=10):
+        self.dut.rst_n.value = 0
+        await self.cycles(cycles)
+        self.dut.rst_n.value = 1
+        await self.cycles(3)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def sleep(self, clocks):
+        await Timer(clocks * PERIOD_PS, "step")
+
+    def now(self):
+        return self.timebase.now()
+
+    async def wait_until(self, cycle):
+        await self.timebase.wait_until(cycle)
+
+    async def wait_clear(self, limit=2000):
+        for _ in range(limit // 16):
+            status = await self.host.reg_read(REGS.STATUS)
+            if not status & REGS.STATUS_CLEAR_BUSY:
+                return
+            await self.cycles(16)
+        raise AssertionError(f"STATUS.CLEAR_BUSY still set {limit} cycles after reset")
+
+    async def program(self, settings):
+        for offset, value in settings.writes():
+            await self.host.reg_write(offset, value)
+
+    async def sync(self, first, period, enable=True):
+        """sync_i high in cycle `first` and every `period` after it."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.sync_first.value = first
+        dut.sync_period.value = period
+        dut.sync_load.value = 1
+        await RisingEdge(dut.clk)
+        dut.sync_load.value = 0
+        dut.sync_enable.value = int(enable)
+
+    def sync_off(self):
+        self.dut.sync_enable.value = 0
+
+    @staticmethod
+    def ticks(first, period, count):
+        """T0 of each tick: the cycle after the one in which sync_i is high."""
+        return [first + 1 + k * period for k in range(count)]
+
+    async def enable(self, aperiodic=False, on=True):
+        value = (REGS.CTRL_ENABLE if on else 0) | (REGS.CTRL_APER_ENABLE if aperiodic else 0)
+        await self.host.reg_write(REGS.CTRL, value)
+        return self.axi.last_write_time
+
+    def starts(self, bus=None):
+        """(bus, start cycle, words) of every transmission seen at the pins."""
+        found = []
+        for monitor in self.pins:
+            if bus is not None and monitor.bus != bus:
+                continue
+            for item in monitor.transmissions:
+                found.append((monitor.bus, self.timebase.cycle(item.start_ps), item))
+        return sorted(found, key=lambda entry: entry[1])
+
+    async def quiet(self, clocks=4000, limit=2_000_000):
+        """Wait until neither bus line has changed for `clocks`."""
+        waited = 0
+        while waited < limit:
+            before = sum(len(m.transmissions) for m in self.lines) + sum(m.start_ps is not None for m in self.lines)
+            await self.sleep(clocks)
+            waited += clocks
+            after = sum(len(m.transmissions) for m in self.lines) + sum(m.start_ps is not None for m in self.lines)
+            if before == after and all(m.start_ps is None for m in self.lines):
+                return
+        raise AssertionError("the buses never went quiet")
+
+
+async def run_log_reader(bench, reader, period=20000):
+    while True:
+        await bench.sleep(period)
+        await reader.drain()
+
+
+def start_log_reader(bench, reader, period=20000):
+    return cocotb.start_soon(run_log_reader(bench, reader, period))

@@ -1,0 +1,313 @@
+import bisect
+import random
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+PERIOD_PS = 15625
+HALF_BIT = 32
+BIT = 64
+SYNC_HALF = 96
+WORD = 1280
+MID_PARITY = 1248
+SYNC_TO_PARITY = 1152
+END_AFTER_SYNC = 1184
+
+HIGH = 1
+LOW = -1
+IDLE = 0
+CLASH = 2
+
+COMMAND = 1
+DATA = 0
+
+
+def now_ps():
+    return int(get_sim_time("step"))
+
+
+class TimeBase:
+    """Maps simulation time to chip time, one posedge taken as reference."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.edge_ps = None
+        self.edge_cycle = None
+
+    async def load(self, start):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.time_start.value = start
+        dut.time_load.value = 1
+        await RisingEdge(dut.clk)
+        dut.time_load.value = 0
+        await RisingEdge(dut.clk)
+        edge = now_ps()
+        await ReadOnly()
+        self.edge_ps = edge
+        self.edge_cycle = int(dut.chip_time.value)
+        await RisingEdge(dut.clk)
+
+    def cycle(self, ps):
+        """Chip time of the cycle that holds the instant ps."""
+        return self.edge_cycle + (ps - self.edge_ps) // PERIOD_PS
+
+    def ps(self, cycle):
+        """The posedge that opens a cycle."""
+        return self.edge_ps + (cycle - self.edge_cycle) * PERIOD_PS
+
+    def now(self):
+        return self.cycle(now_ps())
+
+    async def wait_until(self, cycle, phase_ps=0):
+        delay = self.ps(cycle) + phase_ps - now_ps()
+        if delay > 0:
+            await Timer(delay, "step")
+
+
+def parity_bit(data):
+    return 0 if bin(data & 0xFFFF).count("1") % 2 else 1
+
+
+def word_segments(data, sync=DATA, parity_error=False, manchester_error_bit=None,
+                  bits=16, sync_half=SYNC_HALF):
+    """(level, clocks) of one word; the sync is 1.5 bits per half."""
+    first = HIGH if sync == COMMAND else LOW
+    segments = [(first, sync_half), (-first, sync_half)]
+    payload = [(data >> (15 - k)) & 1 for k in range(16)]
+    payload.append(parity_bit(data) ^ int(parity_error))
+    for k, bit in enumerate(payload[:bits] + payload[16:]):
+        level = HIGH if bit else LOW
+        if k == manchester_error_bit:
+            segments += [(level, BIT)]
+        else:
+            segments += [(level, HALF_BIT), (-level, HALF_BIT)]
+    return segments
+
+
+def segments_to_edges(segments):
+    """Edge list (clock offset, new level), ending in idle."""
+    edges = []
+    t = 0
+    for level, clocks in segments:
+        if not edges or edges[-1][1] != level:
+            edges.append((t, level))
+        t += clocks
+    edges.append((t, IDLE))
+    return edges
+
+
+@dataclass
+class Word:
+    sync: int
+    data: int
+    valid: bool
+    start_ps: int
+    mid_ps: int
+    errors: list = field(default_factory=list)
+
+    @property
+    def parity_ok(self):
+        return "parity" not in self.errors
+
+
+@dataclass
+class Transmission:
+    bus: int
+    start_ps: int
+    end_ps: int
+    edges: list
+    words: list
+    leftover: bool = False
+    tail_ps: int = 0
+
+
+def level_of(p, n):
+    if p and n:
+        return CLASH
+    if p:
+        return HIGH
+    if n:
+        return LOW
+    return IDLE
+
+
+def decode(edges, start_ps, end_ps, strict=False):
+    """Sample every half-bit at its centre; a strict decode also wants every
+    edge on the 32-clock grid of the first sync edge."""
+    times = [t for t, _ in edges]
+
+    def level_at(t):
+        k = bisect.bisect_right(times, t) - 1
+        return edges[k][1] if k >= 0 else IDLE
+
+    words = []
+    span = (end_ps - start_ps) / (WORD * PERIOD_PS)
+    count = int(span + 0.25)
+    problems = []
+    for k in range(count):
+        base = start_ps + k * WORD * PERIOD_PS
+        errors = []
+        first = level_at(base + 48 * PERIOD_PS)
+        second = level_at(base + 144 * PERIOD_PS)
+        if first == HIGH and second == LOW:
+            sync = COMMAND
+        elif first == LOW and second == HIGH:
+            sync = DATA
+        else:
+            sync = None
+            errors.append("sync")
+        data = 0
+        ones = 0
+        for bit in range(17):
+            centre = base + (192 + BIT * bit + 16) * PERIOD_PS
+            a = level_at(centre)
+            b = level_at(centre + HALF_BIT * PERIOD_PS)
+            if a == b or IDLE in (a, b) or CLASH in (a, b):
+                errors.append(f"manchester bit {bit}")
+            value = 1 if a == HIGH else 0
+            ones += value
+            if bit < 16:
+                data = data << 1 | value
+        if ones % 2 == 0:
+            errors.append("parity")
+        mid_target = base + SYNC_HALF * PERIOD_PS
+        near = [t for t in times if abs(t - mid_target) <= 40 * PERIOD_PS]
+        mid = min(near, key=lambda t: abs(t - mid_target)) if near else mid_target
+        words.append(Word(sync if sync is not None else DATA, data, not errors, base, mid, errors))
+    leftover = abs(span - count) > 0.02
+    if leftover:
+        problems.append(f"transmission of {span:.3f} words")
+    if strict:
+        grid = HALF_BIT * PERIOD_PS
+        for t, _ in edges[1:]:
+            if (t - start_ps) % grid:
+                problems.append(f"edge {(t - start_ps) / PERIOD_PS:.2f} clocks after the start is off the half-bit grid")
+                break
+    return words, leftover, problems
+
+
+class LineMonitor:
+    """Decodes every transmission on a two-bit {p, n} view when it goes idle."""
+
+    def __init__(self, signal, bus, strict=False, pins=False):
+        self.signal = signal
+        self.bus = bus
+        self.strict = strict
+        self.pins = pins
+        self.listeners = []
+        self.transmissions = []
+        self.problems = []
+        self.edges = []
+        self.start_ps = None
+        self.task = None
+
+    def sample(self):
+        raw = self.signal.value
+        if not raw.is_resolvable:
+            return IDLE
+        bits = int(raw)
+        if self.pins:
+            inh, p, n = bits >> 2 & 1, bits >> 1 & 1, bits & 1
+            return IDLE if inh else level_of(p, n)
+        return level_of(bits >> 1 & 1, bits & 1)
+
+    def start(self):
+        self.task = cocotb.start_soon(self.run())
+        return self
+
+    def stop(self):
+        if self.task:
+            self.task.cancel()
+            self.task = None
+
+    async def run(self):
+        level = IDLE
+        while True:
+            await self.signal.value_change
+            t = now_ps()
+            new = self.sample()
+            if new == level:
+                continue
+            level = new
+            if self.start_ps is None:
+                if new == IDLE:
+                    continue
+                self.start_ps = t
+                self.edges = []
+            self.edges.append((t, new))
+            if new == IDLE:
+                self.finish(t)
+
+    def finish(self, end_ps):
+        words, leftover, problems = decode(self.edges, self.start_ps, end_ps, self.strict)
+        item = Transmission(self.bus, self.start_ps, end_ps, self.edges, words, leftover)
+        self.start_ps = None
+        self.edges = []
+        for problem in problems:
+            self.problems.append((item.start_ps, problem))
+        self.transmissions.append(item)
+        for listener in self.listeners:
+            listener(item)
+
+
+class LineDriver:
+    """Drives one {p, n} input of the testbench from timed edge lists."""
+
+    def __init__(self, signal):
+        self.signal = signal
+        self.busy_until = 0
+        self.queue = []
+        self.level = IDLE
+
+    def put(self, level):
+        self.level = level
+        self.signal.value = {IDLE: 0, HIGH: 2, LOW: 1, CLASH: 3}[level]
+
+    async def play(self, timed_edges):
+        """timed_edges: (absolute ps, level), ascending."""
+        for t, level in timed_edges:
+            delay = t - now_ps()
+            if delay > 0:
+                await Timer(delay, "step")
+            self.put(level)
+        self.busy_until = now_ps()
+
+
+def jitter_edges(edges, origin_ps, jitter_ps, rng, keep=()):
+    """Clock offsets to absolute ps, each crossing moved by up to jitter_ps."""
+    timed = []
+    for k, (clocks, level) in enumerate(edges):
+        t = origin_ps + clocks * PERIOD_PS
+        if jitter_ps and 0 < k < len(edges) - 1 and k not in keep:
+            t += rng.randint(-jitter_ps, jitter_ps)
+        timed.append((t, level))
+    for k in range(1, len(timed)):
+        if timed[k][0] <= timed[k - 1][0]:
+            timed[k] = (timed[k - 1][0] + 1, timed[k][1])
+    return timed
+
+
+def noise_burst(origin_ps, clocks, rng, shortest=2, longest=40, gaps=True):
+    """Random levels that never hold long enough to form a sync."""
+    timed = []
+    t = origin_ps
+    end = origin_ps + clocks * PERIOD_PS
+    level = rng.choice((HIGH, LOW))
+    while t < end:
+        timed.append((t, level))
+        t += rng.randint(shortest, longest) * PERIOD_PS + rng.randint(0, PERIOD_PS - 1)
+        if level == IDLE:
+            level = rng.choice((HIGH, LOW))
+        elif gaps and rng.random() < 0.2:
+            level = IDLE
+        else:
+            level = -level
+    timed.append((max(t, end), IDLE))
+    return timed
+
+
+def glitch(origin_ps, clocks, level=HIGH):
+    return [(origin_ps, level), (origin_ps + clocks * PERIOD_PS, IDLE)]

@@ -1,0 +1,3 @@
+-I ../../rtl/pkg
+-F ../../rtl/ep_bc.f
+tb_ep_bc.sv
