@@ -9,6 +9,11 @@ dec/ep_mnch_dec.sv
 seq/ep_msg_seq.sv
 retry/ep_retry.sv
 health/ep_health.sv
+sched/ep_sched_pkg.sv
+sched/ep_sched_timer.sv
+sched/ep_sched_span.sv
+sched/ep_sched_walk.sv
+sched/ep_sched_aper.sv
 sched/ep_sched.sv
 host/ep_host.sv
 top/ep_bc.sv
