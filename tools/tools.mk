@@ -10,7 +10,7 @@ SIM_RUN := tools/cocotb-run.sh
 SIM_RANDOM_INIT_ARGS = --two-state=random:$(SEED) --two-state-module ep_bc
 
 ELAB_CMD = gatesyn lint --top ep_bc --rules chip --no-latches --check-all \
-  --ours $(IHP_SRAM)/verilog/$(SRAM_MACRO).v --blackbox $(SRAM_MACRO) \
+  --ours syn/sram_macro_stub.v --empty-blackboxes \
   -I rtl/pkg -F rtl/ep_bc.f
 
 SYNTH_DIR := build/synth
