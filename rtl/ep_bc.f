@@ -6,6 +6,12 @@ lib/ep_sram_2048x64.sv
 enc/ep_mnch_enc.sv
 dec/ep_mnch_dec_filter.sv
 dec/ep_mnch_dec.sv
+seq/ep_seq_pkg.sv
+seq/ep_seq_timer.sv
+seq/ep_seq_stream.sv
+seq/ep_seq_check.sv
+seq/ep_seq_store.sv
+seq/ep_seq_log.sv
 seq/ep_msg_seq.sv
 retry/ep_retry.sv
 health/ep_health.sv
