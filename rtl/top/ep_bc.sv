@@ -1,3 +1,5 @@
+`include "ep_assert.svh"
+
 module ep_bc
   import ep_pkg::*;
 (
@@ -379,5 +381,15 @@ module ep_bc
     .event_i            (event_data),
     .event_ready_o      (event_ready)
   );
+
+  // invariant 1, transmit half: one transmitter at a time
+  `EP_ASSERT(one_transmitter, !(tx_inh_o[0] == 1'b0 && tx_inh_o[1] == 1'b0), clk_i, rst_n)
+
+  // the two gap timers see the same restarts, so they must agree
+  `EP_ASSERT(gap_timers_agree, enc_gap_left[0] == enc_gap_left[1], clk_i, rst_n)
+  `EP_ASSERT(gap_expiry_agree, enc_gap_expired[0] == enc_gap_expired[1], clk_i, rst_n)
+
+  // the sequencer drives one encoder at a time
+  `EP_ASSERT(one_encoder_driven, $onehot0(enc_valid), clk_i, rst_n)
 
 endmodule
