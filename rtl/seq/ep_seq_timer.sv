@@ -38,29 +38,36 @@ module ep_seq_timer
   logic start;
   logic next_slot;
   logic immediate;
+  logic soon;
   window_time_t start_ref;
   window_time_t start_deadline;
-  window_time_t [NumSlots-1:0] overdue;
-  logic [NumSlots-1:0] fire;
+  window_time_t [NumSlots-1:0] remaining;
+  logic [NumSlots-1:0] due;
+  logic [NumSlots-1:0] fire_q;
+  logic [NumSlots-1:0] fire_d;
 
   assign start = start_now_i || start_ref_i;
   assign next_slot = !current_q;
   assign immediate = start_now_i && (timeout_i == '0);
+  assign soon = start_now_i && (timeout_i == TimeoutW'(1));
   assign start_ref = start_now_i ? now_i : ref_i;
   assign start_deadline = start_ref + WindowW'(timeout_i);
 
-  // a slot fires once the chip time has reached its deadline
+  // the compare is made a cycle ahead so that deadline_o leaves a flop; only
+  // a timeout of 0 has its deadline in the cycle of P itself
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
-    assign overdue[slot] = now_i - deadline_q[slot];
-    assign fire[slot] = waiting_q[slot] && !overdue[slot][WindowW-1];
+    assign remaining[slot] = deadline_q[slot] - now_i;
+    assign due[slot] = waiting_q[slot] &&
+        (remaining[slot][WindowW-1] || (remaining[slot] <= WindowW'(1)));
   end
 
-  assign deadline_o = (|fire) || immediate;
+  assign deadline_o = (|fire_q) || immediate;
 
   // no-response decision DecConfirmDelay after the current deadline
   always_comb begin
     deadline_d = deadline_q;
-    waiting_d = waiting_q & ~fire;
+    waiting_d = waiting_q & ~due;
+    fire_d = due;
     current_d = current_q;
     ref_d = ref_q;
     confirm_active_d = confirm_active_q;
@@ -74,7 +81,7 @@ module ep_seq_timer
       end
     end
 
-    if (fire[current_q]) begin
+    if (fire_q[current_q]) begin
       confirm_active_d = 1'b1;
       confirm_d = ConfirmW'(DecConfirmDelay - 1);
     end
@@ -83,7 +90,8 @@ module ep_seq_timer
       current_d = next_slot;
       ref_d = start_ref;
       deadline_d[next_slot] = start_deadline;
-      waiting_d[next_slot] = !immediate;
+      waiting_d[next_slot] = !immediate && !soon;
+      fire_d[next_slot] = soon;
       confirm_active_d = immediate;
       confirm_d = ConfirmW'(DecConfirmDelay - 1);
     end
@@ -93,6 +101,7 @@ module ep_seq_timer
     if (!rst_ni) begin
       deadline_q <= '0;
       waiting_q <= '0;
+      fire_q <= '0;
       current_q <= 1'b0;
       ref_q <= '0;
       confirm_active_q <= 1'b0;
@@ -100,6 +109,7 @@ module ep_seq_timer
     end else begin
       deadline_q <= deadline_d;
       waiting_q <= waiting_d;
+      fire_q <= fire_d;
       current_q <= current_d;
       ref_q <= ref_d;
       confirm_active_q <= confirm_active_d;
@@ -126,8 +136,8 @@ module ep_seq_timer
     end else begin
       for (int slot = 0; slot < NumSlots; slot++) begin
         if (start && (next_slot == 1'(slot))) begin
-          fired_q[slot] <= immediate;
-        end else if (fire[slot]) begin
+          fired_q[slot] <= 1'b0;
+        end else if (fire_q[slot]) begin
           fired_q[slot] <= 1'b1;
         end
       end
@@ -135,9 +145,9 @@ module ep_seq_timer
   end
 
   `EP_ASSERT(OneStart_A, !(start_now_i && start_ref_i))
-  `EP_ASSERT(SlotFree_A, start |-> !waiting_q[next_slot])
-  `EP_ASSERT(OneDeadlinePerWindow_A, (fire & fired_q) == '0)
-  `EP_ASSERT(OneSlotFires_A, $onehot0(fire))
+  `EP_ASSERT(SlotFree_A, start |-> !waiting_q[next_slot] && !fire_q[next_slot])
+  `EP_ASSERT(OneDeadlinePerWindow_A, (fire_q & fired_q) == '0)
+  `EP_ASSERT(OneDeadlineAtOnce_A, $onehot0({fire_q, immediate}))
   `EP_ASSERT_KNOWN(DeadlineKnown_A, {deadline_o, decide_o})
   `EP_COVER(ImmediateDeadline_C, immediate)
   `EP_COVER(OverlappedWindows_C, start && (waiting_q != '0))
