@@ -210,6 +210,7 @@ class Event:
     check_attempt: bool = True
     detail_mask: int = 0xFFFFFFFF
     detail_slack: int = 0
+    early: int = 4
 
     def describe(self):
         return (f"{REGS.event_name(self.code)} index {self.index} bus {self.bus} attempt {self.attempt}"
@@ -401,7 +402,7 @@ class Model:
         self.commands[rt] += 1
         return reply
 
-    def window(self, index, attempt_number, bus, rt, reply, returned, p, cmd, silent=False):
+    def window(self, index, attempt_number, bus, rt, reply, returned, p, cmd, silent=False, unexpected=None):
         """Judge the words an RT sends after mid-parity (or P2) p."""
         s = self.settings
         d = p + s.timeout
@@ -446,10 +447,17 @@ class Model:
             result.outcome = FORMAT
             return result, response
         corrupt = [k for k, w in enumerate(response.words) if w[2]]
+        if unexpected is not None and 0 not in corrupt and first_sync == 1 and first_word >> 11 == unexpected:
+            self.log(REGS.EV_UNEXPECTED, index, bus, attempt_number, first_word, mid, check_bus=False)
+            result.outcome = NO_RESPONSE
+            result.faulty = True
+            result.heard = False
+            return result, response
         status_ok = 0 not in corrupt and first_sync == 1 and first_word >> 11 == rt
         if not status_ok:
             result.outcome = FORMAT
             result.faulty = True
+            result.response_time = None
             return result, response
         result.status = first_word
         result.response_time = reply.response_time
@@ -484,8 +492,9 @@ class Model:
             second = desc.second
             sender_reply = self.reply_for(second.rt, bus)
             receiver_reply = None if first.broadcast else self.reply_for(first.rt, bus)
-            one, sender = self.window(message.index, number, bus, second.rt, sender_reply, desc.words, p, second)
-            record.response_time = one.response_time or 0
+            one, sender = self.window(message.index, number, bus, second.rt, sender_reply, desc.words, p, second,
+                                      unexpected=first.rt)
+            record.response_time = one.response_time if one.heard else 0
             record.status2 = one.status or 0
             record.responses.append(sender)
             unsolicited = receiver_reply is not None and receiver_reply.unsolicited
@@ -495,6 +504,7 @@ class Model:
                     self.log(REGS.EV_UNEXPECTED, message.index, bus, number,
                              (first.rt << 11) | receiver_reply.flags, mid, check_bus=False)
                     record.status1 = None
+                    record.response_time = None
                     record.outcome = NO_RESPONSE
                     record.health.append((second.rt, False))
                     end = mid - SYNC_HALF + WORD
@@ -510,6 +520,7 @@ class Model:
                 if one.heard and one.last_mid is not None:
                     p2 = one.last_mid + SYNC_TO_PARITY
                     record.reference = max(record.reference, p2 + s.timeout)
+                    record.status1 = None
                 self.note_late(record, one)
                 return record
             p2 = one.last_mid + SYNC_TO_PARITY
@@ -538,7 +549,7 @@ class Model:
         record.responses.append(response)
         record.outcome = one.outcome
         record.status1 = one.status or 0
-        record.response_time = one.response_time or 0
+        record.response_time = one.response_time if one.heard else 0
         record.reference = one.reference
         if not silent:
             if one.outcome == OK:
@@ -551,6 +562,12 @@ class Model:
     def note_late(self, record, window):
         record.late_onset = window.late_onset
         record.late_end = window.late_end
+
+    def widen(self, mark, early):
+        """Events decided anywhere inside an attempt may be recorded before its
+        last activity ends."""
+        for event in self.events[mark:]:
+            event.early = max(event.early, early)
 
     # next start
 
@@ -652,6 +669,7 @@ class Model:
         if desc.error():
             message.bus = desc.preferred_bus
             self.finish(message, DESC_ERROR, earliest)
+            self.events[-1].early = 4 * self.settings.minor_period
             return message
         self.accept_buffers(message)
         bus = self.choose_bus(desc)
@@ -670,12 +688,17 @@ class Model:
             self.reference = record.reference
             self.reference_slack = 0
             cause = record.reference
+            mark = len(self.events)
             for rt, good in record.health:
                 self.health_event(rt, bus, good, cause)
+            self.widen(mark, cause - record.start)
             if record.outcome == OK or not policy.triggers(record.outcome) or number >= policy.retries:
+                mark = len(self.events)
                 self.finish(message, record.outcome, cause)
+                self.widen(mark, cause - record.start)
                 return message
-            self.log(REGS.EV_ATTEMPT_FAILED, message.index, bus, number, record.outcome, cause)
+            self.log(REGS.EV_ATTEMPT_FAILED, message.index, bus, number, record.outcome, cause,
+                     early=cause - record.start)
             number += 1
             bus = self.next_bus(desc, policy, bus, number)
             hold = (record.late_onset, record.late_end) if record.late_onset is not None else None

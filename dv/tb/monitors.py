@@ -158,7 +158,7 @@ def compare_log(checker, model, entries, overflow=0, window=LOG_WINDOW):
                 continue
             if abs((entry.detail & event.detail_mask) - (event.detail & event.detail_mask)) > event.detail_slack:
                 continue
-            if not event.cause - 4 <= entry.tag <= event.cause + window:
+            if not event.cause - event.early <= entry.tag <= event.cause + window:
                 continue
             found = entry
             break

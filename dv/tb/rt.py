@@ -121,7 +121,7 @@ def status_word(rt, reply):
     elif reply.kind == "msg_error":
         status |= STATUS_MESSAGE_ERROR
     elif reply.kind == "wrong_address":
-        status = status & 0x07FF | ((rt ^ 1) & 31) << 11
+        status = status & 0x07FF | ((rt ^ 16) & 31) << 11
     return status
 
 
@@ -321,7 +321,7 @@ class RtSet:
             if receive.broadcast and rt != transmit.rt or rt == receive.rt:
                 self.log_words(rt, item, data)
         complete = (len(item.words) == transmit.count + 1 and all(w.valid for w in item.words)
-                    and item.words[0].data >> 11 == transmit.rt
+                    and item.words[0].sync == COMMAND and item.words[0].data >> 11 == transmit.rt
                     and not item.words[0].data & (STATUS_BUSY | STATUS_MESSAGE_ERROR))
         if receive.broadcast or receiver_reply is None or receiver_reply.unsolicited or not complete:
             return

@@ -1,11 +1,12 @@
 from dataclasses import replace
 
 from bench import start_log_reader
-from model import RECEIVES, TRANSMITS, Model, Settings
+from model import RECEIVES, TRANSMITS, Descriptor, Model, Settings, decode_result
 from monitors import (Checker, LogReader, check_ends, check_late_starts, check_one_transmitter, compare_counters,
                       compare_health, compare_log, compare_results, compare_starts, read_counters,
                       schedule_entries)
 from regs import REGS
+from rt import command
 
 LIST_BASE = 0x3000
 LOG_BASE = 0x3800
@@ -17,8 +18,9 @@ class Scenario:
     """Descriptors, buffers and a schedule laid out in the message RAM, run
     on the block and predicted by the model."""
 
-    def __init__(self, bench, settings=None):
+    def __init__(self, bench, settings=None, name="scenario"):
         self.bench = bench
+        self.name = name
         self.host = bench.host
         settings = settings or Settings()
         self.settings = replace(settings, log_base=LOG_BASE, log_size=LOG_SIZE).effective()
@@ -65,6 +67,42 @@ class Scenario:
     def schedule(self, minor, index, offset):
         self.lists[minor].append((index, offset))
 
+    def pack(self, indices, spare=3000, first_offset=0):
+        """Lay the descriptors out over the minor frames, each at the worst-case
+        end of the one before it plus GAP and `spare` clocks; returns the
+        number of frames used."""
+        settings = self.settings
+        limit = settings.minor_period - spare
+        minor = 0
+        offset = first_offset
+        for index in indices:
+            descriptor = self.descriptors[index]
+            span = descriptor.duration(settings, settings.policies[descriptor.policy]) + settings.gap + spare
+            if self.lists[minor] and offset + span > limit:
+                minor += 1
+                offset = first_offset
+                if minor == len(self.lists):
+                    raise ValueError("the schedule does not fit in MINOR_COUNT frames")
+            self.schedule(minor, index, offset)
+            offset += span
+        return minor + 1
+
+    def guard(self, frames, index=255, rt=30):
+        """Close the schedule with a minor frame that never begins, holding one
+        plain BC-RT, so the lookahead past the last frame run finds a message
+        that waits for its tick."""
+        row = self.allocate(1)
+        self.fill(row, [0x6A55])
+        self.add(index, Descriptor(command(rt, 0, 1, 1), buffer0=row))
+        self.lists = self.lists[:frames] + [[(index, 0)]]
+        self.settings.minor_count = frames + 1
+        self.guard_index = index
+
+    def layout(self, indices, spare=3000):
+        frames = self.pack(indices, spare)
+        self.guard(frames)
+        return frames
+
     # block set-up
 
     async def load(self):
@@ -104,7 +142,9 @@ class Scenario:
         self.frames = frames
         await bench.wait_until(self.ticks[-1] + 16)
         bench.sync_off()
-        await bench.quiet()
+        last = self.lists[(frames - 1) % self.settings.minor_count]
+        await bench.wait_until(self.ticks[-1] + max((offset for _, offset in last), default=0) + 16)
+        await bench.quiet(self.settings.timeout + self.settings.gap + 4000)
 
     async def collect(self):
         self.reader.cancel()
@@ -142,7 +182,35 @@ class Scenario:
                           self.overflow)
         for problem in bench.rts.problems:
             checker.errors.append(problem)
+        self.dump()
         return worst
+
+    def dump(self, path=None):
+        """Prediction, observation and mismatches, for reading after a failure."""
+        name = path or f"{self.name}.trace"
+        timebase = self.bench.timebase
+        with open(name, "w") as out:
+            out.write(f"ticks {self.ticks}\n")
+            for message in self.model.messages:
+                out.write(f"model descriptor {message.index} frame {message.frame} target {message.target}"
+                          f" outcome {REGS.outcome_name(message.outcome)} end {message.end}"
+                          f" result {message.result_fields}\n")
+                for attempt in message.attempts:
+                    out.write(f"  attempt {attempt.number} bus {'AB'[attempt.bus]} start {attempt.start}"
+                              f" +{attempt.slack} p {attempt.p} outcome {REGS.outcome_name(attempt.outcome)}"
+                              f" reference {attempt.reference} health {attempt.health}\n")
+            for monitor in self.bench.lines:
+                for item in monitor.transmissions:
+                    words = " ".join(f"{'CD'[w.sync == 0]}{w.data:04x}{'' if w.valid else '!'}" for w in item.words)
+                    out.write(f"line {'AB'[monitor.bus]} {timebase.cycle(item.start_ps)}"
+                              f"..{timebase.cycle(item.end_ps)} {words}\n")
+            for index, row in sorted(self.last_rows.items()):
+                out.write(f"result {index} {decode_result(row)}\n")
+            for entry in self.log.entries:
+                out.write(f"log {entry.describe()}\n")
+            out.write(f"counters {self.counters} overflow {self.overflow}\n")
+            for error in self.checker.errors:
+                out.write(f"mismatch {error}\n")
 
     def compare_data(self):
         """Words the RTs received from the block, and words the block stored."""

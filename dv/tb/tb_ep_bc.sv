@@ -12,9 +12,11 @@ module tb_ep_bc
   logic clk;
   logic rst_n;
 
+  // reset falls 1 ps in, so that a two-state start still sees a reset edge
   initial begin
     clk   = 1'b0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #0.001 rst_n = 1'b0;
   end
 
   always begin

@@ -45,9 +45,8 @@ async def bc_rt_every_length_scheduled_on_bus_a(dut):
     settings = Settings(minor_period=FRAME, gap=128)
     spans = [(index, bc_rt_span(words, response[rt])) for index, rt, words in descriptors]
     frames = pack(spans, settings.gap, FRAME - 2000)
-    settings.minor_count = len(frames)
 
-    scenario = Scenario(bench, settings)
+    scenario = Scenario(bench, settings, "bc_rt_every_length_scheduled_on_bus_a")
     for rt, time in response.items():
         scenario.behave(rt, Behaviour(Reply(response_time=time)))
     for index, rt, words in descriptors:
@@ -56,9 +55,11 @@ async def bc_rt_every_length_scheduled_on_bus_a(dut):
         subaddress = rng.randrange(1, 31)
         scenario.add(index, Descriptor(command(rt, 0, subaddress, words & 31), buffer0=row,
                                        log_success=index % 4 == 0))
+    scenario.lists = [[] for _ in frames]
     for minor, entries in enumerate(frames):
         for index, offset in entries:
             scenario.schedule(minor, index, offset)
+    scenario.guard(len(frames))
 
     await scenario.load()
     await scenario.run_frames(len(frames))
