@@ -67,6 +67,8 @@ module ep_msg_seq
   attempt_result_t done_result_d;
   logic aborted_q;
   logic aborted_d;
+  desc_index_t owner_index_q;
+  logic [AttemptW-1:0] owner_attempt_q;
 
   // responses seen on each bus
   logic [NumBuses-1:0] receiving_q;
@@ -282,6 +284,8 @@ module ep_msg_seq
       done_q <= 1'b0;
       done_result_q <= '{outcome: OUT_OK, default: '0};
       aborted_q <= 1'b0;
+      owner_index_q <= '0;
+      owner_attempt_q <= '0;
     end else begin
       state_q <= state_d;
       attempt_q <= attempt_d;
@@ -294,6 +298,10 @@ module ep_msg_seq
       done_q <= done_d;
       done_result_q <= done_result_d;
       aborted_q <= aborted_d;
+      if (started_o) begin
+        owner_index_q   <= attempt_q.index;
+        owner_attempt_q <= attempt_q.attempt;
+      end
     end
   end
 
@@ -301,7 +309,8 @@ module ep_msg_seq
   assign done_valid_o = done_q;
   assign done_o = done_result_q;
 
-  // responses on both buses; each is taken for this attempt, late or wrong-bus at its first sync
+  // responses on both buses; each is taken for this attempt, late or wrong-bus at its first sync,
+  // and is logged against the attempt that started last
   for (genvar index = 0; index < NumBuses; index++) begin : g_bus
     assign sync_tag[index] = dec_sync_tag_i[index][WindowW-1:0];
     assign new_response[index] = dec_sync_valid_i[index] && !in_response_q[index];
@@ -324,8 +333,8 @@ module ep_msg_seq
       end
       if (new_response[index]) begin
         in_response_d[index]   = 1'b1;
-        class_index_d[index]   = attempt_q.index;
-        class_attempt_d[index] = attempt_q.attempt;
+        class_index_d[index]   = owner_index_q;
+        class_attempt_d[index] = owner_attempt_q;
         if ((1'(index) == bus) && open && check_waiting && !tag_late[index]) begin
           class_d[index] = RX_ACCEPT;
         end else if ((1'(index) != bus) && open && !(window_live_q && tag_late[index])) begin

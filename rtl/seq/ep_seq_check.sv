@@ -51,6 +51,8 @@ module ep_seq_check
   logic status_only_d;
   outcome_e saved_q;
   outcome_e saved_d;
+  logic unheard_q;
+  logic unheard_d;
   logic [RespTimeW:0] resp_time_q;
   logic [RespTimeW:0] resp_time_d;
   window_time_t next_ref_q;
@@ -118,6 +120,7 @@ module ep_seq_check
     failed_d = failed_q;
     status_only_d = status_only_q;
     saved_d = saved_q;
+    unheard_d = unheard_q;
     resp_time_d = resp_time_q;
     next_ref_d = next_ref_q;
     result_d = result_q;
@@ -132,6 +135,7 @@ module ep_seq_check
           failed_d = (kind_q == WIN_SILENT);
           verdict_d = (kind_q == WIN_SILENT) ? OUT_FORMAT : OUT_OK;
           status_only_d = 1'b0;
+          unheard_d = 1'b0;
           resp_time_d = {|since_ref[WindowW-1:RespTimeW], since_ref[RespTimeW-1:0]};
           if ((kind_q == WIN_EXPECT) && !second_q) begin
             result_d.response_time = since_ref[RespTimeW-1:0];
@@ -174,6 +178,7 @@ module ep_seq_check
                 result_d.status1 = word_i.data;
                 verdict_d = OUT_NO_RESPONSE;
                 failed_d = 1'b1;
+                unheard_d = 1'b1;
               end else begin
                 verdict_d = OUT_FORMAT;
                 failed_d  = 1'b1;
@@ -199,7 +204,8 @@ module ep_seq_check
           phase_d = CHECK_IDLE;
           finish_d = 1'b1;
           result_d.outcome = saved_q;
-        end else if (plan_i.rt_rt && !second_q) begin
+        end else if (plan_i.rt_rt && !second_q && !unheard_q) begin
+          // nothing is awaited from the receiving rt once its status came early
           phase_d = CHECK_WAIT;
           start_ref_o = 1'b1;
           if (end_outcome == OUT_OK) begin
@@ -260,6 +266,7 @@ module ep_seq_check
       failed_q <= 1'b0;
       status_only_q <= 1'b0;
       saved_q <= OUT_OK;
+      unheard_q <= 1'b0;
       resp_time_q <= '0;
       next_ref_q <= '0;
       finish_q <= 1'b0;
@@ -275,6 +282,7 @@ module ep_seq_check
       failed_q <= failed_d;
       status_only_q <= status_only_d;
       saved_q <= saved_d;
+      unheard_q <= unheard_d;
       resp_time_q <= resp_time_d;
       next_ref_q <= next_ref_d;
       finish_q <= finish_d;
