@@ -36,6 +36,7 @@ module ep_sched
   `include "ep_assert.svh"
 
   localparam int unsigned LatenessW = OffsetW + 1;
+  localparam int unsigned DeferMargin = 32;
 
   // frame time base
   frame_t frame;
@@ -67,6 +68,7 @@ module ep_sched
   snapshot_t head_snap;
   logic head_flushed;
   logic head_fits;
+  logic head_pending;
   logic head_take;
   logic head_fly;
   logic head_pop;
@@ -77,6 +79,7 @@ module ep_sched
   entry_class_e walk_class;
   logic limit_known;
   offset_t limit;
+  logic limit_far_q;
 
   // offer held until taken
   logic offer_valid_q;
@@ -223,6 +226,7 @@ module ep_sched
       .head_snap_o    (head_snap),
       .head_flushed_o (head_flushed),
       .head_fits_o    (head_fits),
+      .head_pending_o (head_pending),
       .head_take_i    (head_take),
       .head_fly_i     (head_fly),
       .head_pop_i     (head_pop),
@@ -253,12 +257,21 @@ module ep_sched
     end
   end
 
+  // the next fixed start is far enough off to wait for an aperiodic head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_far_q <= 1'b0;
+    end else begin
+      limit_far_q <= limit_known && (({1'b0, frame.now} + LatenessW'(DeferMargin)) < {1'b0, limit});
+    end
+  end
+
   // choice at each idle moment of the retry engine
   assign accept = offer_valid_q && offer_ready_i;
   assign idle = !offer_valid_q && !retry_busy_i && !flight_q;
   assign sched_skip = slot_valid && (slot_class == ENTRY_STALE);
   assign sched_run = slot_valid && (slot_class inside {ENTRY_CURRENT, ENTRY_AHEAD}) &&
-      !late_valid_q && !order_valid_q;
+      !late_valid_q && !order_valid_q && !(head_pending && limit_far_q);
   assign slot_take = idle && (sched_skip || (sched_run && !head_go));
   assign head_take = idle && !sched_skip && head_go;
 

@@ -29,6 +29,7 @@ module ep_sched_aper
     output snapshot_t                     head_snap_o,
     output logic                          head_flushed_o,
     output logic                          head_fits_o,
+    output logic                          head_pending_o,
     input  logic                          head_take_i,
     input  logic                          head_fly_i,
     input  logic                          head_pop_i,
@@ -47,6 +48,7 @@ module ep_sched_aper
   logic [QueuePtrW-1:0] head_ptr_q;
   logic [AperCountW-1:0] count_q;
   logic [QueuePtrW-1:0] tail_ptr;
+  logic [QueuePtrW-1:0] distance[AperDepth];
   logic push;
 
   // head
@@ -69,6 +71,7 @@ module ep_sched_aper
   offset_t limit_q;
   logic check_valid_q;
   logic fits_q;
+  logic [1:0] settle_q;
   logic [GapW-1:0] lead;
 
   assign tail_ptr = head_ptr_q + QueuePtrW'(count_q);
@@ -78,12 +81,11 @@ module ep_sched_aper
   // flush marks every entry not yet accepted
   always_comb begin
     flushed_d = flushed_q;
-    if (flush_i) begin
-      for (int unsigned slot = 0; slot < AperDepth; slot++) begin
-        if ((AperCountW'(QueuePtrW'(slot) - head_ptr_q) < count_q) &&
-            !((QueuePtrW'(slot) == head_ptr_q) && (head_state_q == HEAD_FLIGHT))) begin
-          flushed_d[slot] = 1'b1;
-        end
+    for (int unsigned slot = 0; slot < AperDepth; slot++) begin
+      distance[slot] = QueuePtrW'(slot) - head_ptr_q;
+      if (flush_i && (AperCountW'(distance[slot]) < count_q) &&
+          !((distance[slot] == '0) && (head_state_q == HEAD_FLIGHT))) begin
+        flushed_d[slot] = 1'b1;
       end
     end
     if (push) begin
@@ -220,12 +222,14 @@ module ep_sched_aper
       limit_q <= '0;
       check_valid_q <= 1'b0;
       fits_q <= 1'b0;
+      settle_q <= '0;
     end else begin
       earliest_q <= FitSumW'(now_i) + FitSumW'(lead);
       need_q <= (head_kind_o == OFFER_RUN) ? span_q : '0;
       limit_q <= limit_i;
       check_valid_q <= head_active && running_i && limit_known_i && !tick_i;
       fits_q <= check_valid_q && !tick_i && (earliest_q + FitSumW'(need_q) <= FitSumW'(limit_q));
+      settle_q <= !head_active ? '0 : (settle_q == 2'd2) ? settle_q : settle_q + 2'd1;
     end
   end
 
@@ -250,6 +254,11 @@ module ep_sched_aper
   assign head_snap_o = head_snap_q;
   assign head_flushed_o = flushed_q[head_ptr_q];
   assign head_fits_o = fits_q;
+
+  // a head still being captured or checked holds back a scheduled offer
+  assign head_pending_o = aper_enable_i && running_i && (count_q != '0) &&
+      ((head_state_q inside {HEAD_EMPTY, HEAD_FETCH, HEAD_SPAN}) ||
+       ((head_state_q == HEAD_READY) && (settle_q != 2'd2)));
 
   `EP_ASSERT(QueueNotOver_A, count_q <= AperCountW'(AperDepth))
   `EP_ASSERT(NoPushWhenFull_A, push_valid_i |-> push_ready_o)
