@@ -13,6 +13,7 @@ seq/ep_seq_check.sv
 seq/ep_seq_store.sv
 seq/ep_seq_log.sv
 seq/ep_msg_seq.sv
+retry/ep_retry_decode.sv
 retry/ep_retry.sv
 health/ep_health.sv
 sched/ep_sched_pkg.sv
