@@ -21,10 +21,14 @@ module ep_mnch_dec
 
   localparam int unsigned SyncStages = 2;
   localparam int unsigned FilterSamples = 4;
+  localparam int unsigned GapSamples = HalfBitClks / 2;
+  localparam int unsigned LagW = $clog2(GapSamples);
+  localparam int unsigned MaxCrossingLag = GapSamples / 2 - 1;
 
   // sync qualification, in clocks
   localparam int unsigned ConfirmClks = 76;
   localparam int unsigned FirstHalfMaxClks = 116;
+  localparam int unsigned EndWindowClks = HalfBitClks / 2;
   localparam int unsigned SyncToEndClks = SyncToParityClks + HalfBitClks;
 
   // half-bit grid: a slot is one half-bit, numbered from the start of the sync
@@ -32,6 +36,7 @@ module ep_mnch_dec
   localparam int unsigned SlotW = $clog2(WordSlots);
   localparam int unsigned PhaseW = $clog2(2 * HalfBitClks);
   localparam int unsigned RunW = SlotW + PhaseW - 1;
+  localparam int unsigned SyncOffsetW = PhaseW + 2;
   localparam int unsigned SecondW = $clog2(ConfirmClks + 1);
   localparam int unsigned DataBits = 16;
   localparam int unsigned BitIndexW = $clog2(DataBits + 1);
@@ -40,6 +45,8 @@ module ep_mnch_dec
   localparam logic [SlotW-1:0] FirstDataSlot = SlotW'(2 * MidSyncClks / HalfBitClks);
   localparam logic [SlotW-1:0] LastSlot = SlotW'(WordSlots - 1);
   localparam logic [PhaseW-1:0] PhaseStep = PhaseW'(2);
+  localparam logic signed [SyncOffsetW-1:0] SyncOffsetMax = SyncOffsetW'(HalfBitClks - 1);
+  localparam logic signed [SyncOffsetW-1:0] SyncOffsetMin = -SyncOffsetW'(HalfBitClks);
   localparam logic [PhaseW-2:0] CentreClk = (PhaseW - 1)'(HalfBitClks / 2);
 
   localparam int unsigned BlankW = $clog2(DecBlankClks + 1);
@@ -73,11 +80,13 @@ module ep_mnch_dec
   logic [1:0] line_raw;
   logic [1:0] line_next_raw;
   logic line_change;
+  logic [LagW-1:0] line_lag;
   line_e line;
   line_e line_next;
 
   ep_mnch_dec_filter #(
-      .Samples(FilterSamples)
+      .SignalSamples(FilterSamples),
+      .GapSamples   (GapSamples)
   ) u_filter (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -85,7 +94,8 @@ module ep_mnch_dec
       .rx_n_i     (rx_n_i),
       .line_next_o(line_next_raw),
       .line_o     (line_raw),
-      .change_o   (line_change)
+      .change_o   (line_change),
+      .lag_o      (line_lag)
   );
 
   assign line = line_e'(line_raw);
@@ -137,8 +147,10 @@ module ep_mnch_dec
   logic [PhaseW-1:0] phase_d;
   logic [SlotW-1:0] slot_q;
   logic [SlotW-1:0] slot_d;
-  logic [PhaseW-1:0] phase_error;
-  logic [PhaseW-1:0] phase_base;
+  logic [PhaseW-1:0] crossing_phase;
+  logic signed [SyncOffsetW-1:0] sync_offset;
+  logic signed [PhaseW-1:0] phase_error;
+  logic [PhaseW:0] phase_base;
   logic [PhaseW:0] phase_sum;
 
   // word being assembled
@@ -168,6 +180,7 @@ module ep_mnch_dec
   logic crossing;
   logic centre;
   logic [RunW-1:0] first_clks;
+  logic [RunW-1:0] event_clks;
   logic grid_start;
   logic grid_follow;
   logic mid_sync;
@@ -183,6 +196,7 @@ module ep_mnch_dec
   assign crossing = line_change && signal;
   assign centre = (phase_q[PhaseW-1:1] == CentreClk);
   assign first_clks = {slot_q, phase_q[PhaseW-1:1]};
+  assign event_clks = first_clks - RunW'(line_lag);
 
   // sequence of a word
   always_comb begin
@@ -210,24 +224,26 @@ module ep_mnch_dec
       // first sync half, from an onset or from the end of the previous word
       ST_FIRST: begin
         if (signal && (line == first_level_q)) begin
-          if (first_clks > RunW'(FirstHalfMaxClks)) begin
+          if (first_clks > RunW'(FirstHalfMaxClks + MaxCrossingLag)) begin
             listen = 1'b1;
           end else if (pending_q && (first_clks == RunW'(ConfirmClks))) begin
             deliver   = 1'b1;
             pending_d = 1'b0;
           end
-        end else if (signal && (first_clks >= RunW'(ConfirmClks))) begin
+        end else if (signal && (event_clks >= RunW'(ConfirmClks))
+                     && (event_clks <= RunW'(FirstHalfMaxClks))) begin
           mid_sync = 1'b1;
-          second_d = SecondW'(1);
+          second_d = SecondW'(1) + SecondW'(line_lag);
           state_d  = ST_SECOND;
           if (pending_q) begin
             deliver   = 1'b1;
             pending_d = 1'b0;
           end
         end else begin
-          // a pending word was followed by activity that is not a sync
+          // a pending word ends well if the line went idle within a quarter bit
+          // of the word end, and otherwise was followed by activity that is not a sync
           deliver = pending_q;
-          overrun = pending_q;
+          overrun = pending_q && !((line == LINE_IDLE) && (event_clks <= RunW'(EndWindowClks)));
           listen  = 1'b1;
         end
       end
@@ -315,20 +331,27 @@ module ep_mnch_dec
   // grid tracking
   // every crossing moves the grid halfway towards itself; the mid-sync
   // crossing is pinned to its own grid point, early or late
+  assign crossing_phase = phase_q - {line_lag, 1'b0};
+  assign sync_offset = SyncOffsetW'(phase_q) - SyncOffsetW'({line_lag, 1'b0})
+                     - ((slot_q == MidSyncSlot) ? SyncOffsetW'(0) : SyncOffsetW'(2 * HalfBitClks));
+
   always_comb begin
-    phase_error = phase_q;
+    phase_error = crossing_phase;
     if (mid_sync) begin
-      if (slot_q == MidSyncSlot) begin
-        phase_error = phase_q[PhaseW-1] ? {1'b0, {(PhaseW - 1) {1'b1}}} : phase_q;
+      if (sync_offset > SyncOffsetMax) begin
+        phase_error = PhaseW'(SyncOffsetMax);
+      end else if (sync_offset < SyncOffsetMin) begin
+        phase_error = PhaseW'(SyncOffsetMin);
       end else begin
-        phase_error = phase_q[PhaseW-1] ? phase_q : {1'b1, {(PhaseW - 1) {1'b0}}};
+        phase_error = PhaseW'(sync_offset);
       end
     end
   end
 
-  assign phase_base = (grid_follow || mid_sync) ? {phase_error[PhaseW-1], phase_error[PhaseW-1:1]}
-                                                : phase_q;
-  assign phase_sum = {1'b0, phase_base} + {1'b0, PhaseStep};
+  assign phase_base = (grid_follow || mid_sync)
+                    ? {1'b0, phase_q} - {{2{phase_error[PhaseW-1]}}, phase_error[PhaseW-1:1]}
+                    : {1'b0, phase_q};
+  assign phase_sum = phase_base + {1'b0, PhaseStep};
 
   always_comb begin
     phase_d = phase_sum[PhaseW-1:0];
@@ -393,7 +416,7 @@ module ep_mnch_dec
       first_half_q <= LINE_IDLE;
       err_manchester_q <= 1'b0;
     end else if (mid_sync) begin
-      tag_q <= pin_time_q;
+      tag_q <= pin_time_q - TimeW'(line_lag);
       sync_q <= (first_level_q == LINE_HIGH) ? SYNC_CMD : SYNC_DATA;
       contiguous_q <= contiguous_next_q;
       data_q <= '0;
