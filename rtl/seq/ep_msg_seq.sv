@@ -138,7 +138,7 @@ module ep_msg_seq
   assign ram_busy = stream_busy || store_busy;
   assign now = time_i[WindowW-1:0];
 
-  // transfer plan; the direction of a mode code's data word is its T/R bit
+  // transfer plan, with the data direction of a mode code taken from its T/R bit
   always_comb begin
     arm_command1 = command_t'(arm_i.command1);
     arm_command2 = command_t'(arm_i.command2);
@@ -309,8 +309,8 @@ module ep_msg_seq
   assign done_valid_o = done_q;
   assign done_o = done_result_q;
 
-  // responses on both buses; each is taken for this attempt, late or wrong-bus at its first sync,
-  // and is logged against the attempt that started last
+  // responses on both buses
+  // a response is classed at its first sync and logged against the attempt that started last
   for (genvar index = 0; index < NumBuses; index++) begin : g_bus
     assign sync_tag[index] = dec_sync_tag_i[index][WindowW-1:0];
     assign new_response[index] = dec_sync_valid_i[index] && !in_response_q[index];

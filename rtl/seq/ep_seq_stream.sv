@@ -102,7 +102,7 @@ module ep_seq_stream
       running_d = 1'b0;
     end
 
-    // words to the encoder; the next row is read once its first lane is due
+    // words to the encoder, with the next row read when a row's last lane is taken
     if (take) begin
       next_d = taken;
       if (!first && plan_i.send_ram) begin

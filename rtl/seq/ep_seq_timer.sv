@@ -53,8 +53,8 @@ module ep_seq_timer
   assign start_ref = start_now_i ? now_i : ref_i;
   assign start_deadline = start_ref + WindowW'(timeout_i);
 
-  // the compare is made a cycle ahead so that deadline_o leaves a flop; only
-  // a timeout of 0 has its deadline in the cycle of P itself
+  // deadline_o leaves a flop, from a compare made a cycle ahead, except for a
+  // timeout of 0, whose deadline is the cycle of P itself
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     assign remaining[slot] = deadline_q[slot] - now_i;
     assign due[slot] = waiting_q[slot] &&
