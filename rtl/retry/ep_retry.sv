@@ -66,10 +66,8 @@ module ep_retry
   logic receive;
   logic [4:0] rows;
   logic command_error;
-  rt_addr_t first_rt;
-  logic first_rt_valid;
-  rt_addr_t second_rt;
-  logic second_rt_valid;
+  logic rt1_used;
+  logic rt2_used;
 
   xfer_e xfer_q;
   logic broadcast_q;
@@ -78,10 +76,8 @@ module ep_retry
   logic receive_q;
   logic [4:0] rows_q;
   logic command_error_q;
-  rt_addr_t first_rt_q;
-  logic first_rt_valid_q;
-  rt_addr_t second_rt_q;
-  logic second_rt_valid_q;
+  logic rt1_used_q;
+  logic rt2_used_q;
 
   // message state
   logic bus_q;
@@ -112,21 +108,19 @@ module ep_retry
   logic start_seen;
 
   ep_retry_decode u_decode (
-      .command1_i       (offer_q.cfg.command1),
-      .command2_i       (offer_q.cfg.command2),
-      .rt_rt_i          (offer_q.cfg.rt_rt),
-      .tag_words_i      (offer_q.cfg.tag_words),
-      .xfer_o           (xfer),
-      .broadcast_o      (broadcast),
-      .words_o          (words),
-      .moves_data_o     (moves_data),
-      .receive_o        (receive),
-      .rows_o           (rows),
-      .command_error_o  (command_error),
-      .first_rt_o       (first_rt),
-      .first_rt_valid_o (first_rt_valid),
-      .second_rt_o      (second_rt),
-      .second_rt_valid_o(second_rt_valid)
+      .command1_i     (offer_q.cfg.command1),
+      .command2_i     (offer_q.cfg.command2),
+      .rt_rt_i        (offer_q.cfg.rt_rt),
+      .tag_words_i    (offer_q.cfg.tag_words),
+      .xfer_o         (xfer),
+      .broadcast_o    (broadcast),
+      .words_o        (words),
+      .moves_data_o   (moves_data),
+      .receive_o      (receive),
+      .rows_o         (rows),
+      .command_error_o(command_error),
+      .rt1_used_o     (rt1_used),
+      .rt2_used_o     (rt2_used)
   );
 
   function automatic logic demoted_for(input logic [NumBuses-1:0][NumRts-1:0] table_i,
@@ -147,6 +141,11 @@ module ep_retry
   logic preferred_bus;
   logic bus_first;
 
+  command_t command1;
+  command_t command2;
+
+  assign command1 = command_t'(offer_q.cfg.command1);
+  assign command2 = command_t'(offer_q.cfg.command2);
   assign preferred_bus = offer_q.cfg.preferred_bus;
   assign desc_error = command_error_q || (moves_data_q && (!buffer_fits(
       offer_q.cfg.buffer0, rows_q
@@ -169,9 +168,9 @@ module ep_retry
 
   for (genvar bus = 0; bus < NumBuses; bus++) begin : g_demoted
     assign demoted_any[bus] = demoted_for(
-        demoted_i, bus, first_rt_q, first_rt_valid_q
+        demoted_i, bus, command1.rt, rt1_used_q
     ) || demoted_for(
-        demoted_i, bus, second_rt_q, second_rt_valid_q
+        demoted_i, bus, command2.rt, rt2_used_q
     );
   end
 
@@ -284,10 +283,8 @@ module ep_retry
       receive_q <= 1'b0;
       rows_q <= '0;
       command_error_q <= 1'b0;
-      first_rt_q <= '0;
-      first_rt_valid_q <= 1'b0;
-      second_rt_q <= '0;
-      second_rt_valid_q <= 1'b0;
+      rt1_used_q <= 1'b0;
+      rt2_used_q <= 1'b0;
     end else begin
       if (offer_take) begin
         offer_q <= offer_i;
@@ -300,10 +297,8 @@ module ep_retry
         receive_q <= receive;
         rows_q <= rows;
         command_error_q <= command_error;
-        first_rt_q <= first_rt;
-        first_rt_valid_q <= first_rt_valid;
-        second_rt_q <= second_rt;
-        second_rt_valid_q <= second_rt_valid;
+        rt1_used_q <= rt1_used;
+        rt2_used_q <= rt2_used;
       end
     end
   end
@@ -404,21 +399,20 @@ module ep_retry
     end
   end
 
-  // health events of the finished attempt, sent one at a time
-  health_event_t health_first;
-  health_event_t health_second;
-  logic health_first_due;
-  logic health_second_due;
+  // health events of the finished attempt, command2's terminal (the rt-rt transmitter) first
+  health_event_t health_rt1;
+  health_event_t health_rt2;
+  logic health_rt1_due;
+  logic health_rt2_due;
 
-  assign health_first = '{rt: first_rt_q, bus: bus_q, good: good};
-  assign health_second = '{rt: second_rt_q, bus: bus_q, good: good};
-  assign health_first_due = first_rt_valid_q &&
-      (good || (fault && !(offer_q.cfg.rt_rt && result_q.fault_second)));
-  assign health_second_due = second_rt_valid_q && (good || (fault && result_q.fault_second));
+  assign health_rt1 = '{rt: command1.rt, bus: bus_q, good: good};
+  assign health_rt2 = '{rt: command2.rt, bus: bus_q, good: good};
+  assign health_rt1_due = rt1_used_q && (good || (fault && !(rt2_used_q && result_q.fault_second)));
+  assign health_rt2_due = rt2_used_q && (good || (fault && result_q.fault_second));
 
-  // a good transfer is a completed attempt, so the per-window flags are not needed
-  logic unused_window_flags;
-  assign unused_window_flags = result_q.first_good ^ result_q.second_good;
+  // a good transfer is a completed attempt, so the per-terminal good flags are not needed
+  logic unused_good_flags;
+  assign unused_good_flags = result_q.first_good ^ result_q.second_good;
 
   assign health_valid_o = |health_pending_q;
   assign health_o = health_pending_q[0] ? health_slot_q[0] : health_slot_q[1];
@@ -428,8 +422,8 @@ module ep_retry
       health_pending_q <= '0;
       health_slot_q <= '0;
     end else if ((state_q == S_RESULT) && result_ready) begin
-      health_pending_q <= {health_second_due, health_first_due};
-      health_slot_q <= {health_second, health_first};
+      health_pending_q <= {health_rt1_due, health_rt2_due};
+      health_slot_q <= {health_rt1, health_rt2};
     end else if (health_valid_o && health_ready_i) begin
       if (health_pending_q[0]) begin
         health_pending_q[0] <= 1'b0;

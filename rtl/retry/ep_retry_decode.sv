@@ -1,21 +1,19 @@
 module ep_retry_decode
   import ep_pkg::*;
 (
-    input  logic     [15:0] command1_i,
-    input  logic     [15:0] command2_i,
-    input  logic            rt_rt_i,
-    input  logic            tag_words_i,
-    output xfer_e           xfer_o,
-    output logic            broadcast_o,
-    output logic     [ 5:0] words_o,
-    output logic            moves_data_o,
-    output logic            receive_o,
-    output logic     [ 4:0] rows_o,
-    output logic            command_error_o,
-    output rt_addr_t        first_rt_o,
-    output logic            first_rt_valid_o,
-    output rt_addr_t        second_rt_o,
-    output logic            second_rt_valid_o
+    input  logic  [15:0] command1_i,
+    input  logic  [15:0] command2_i,
+    input  logic         rt_rt_i,
+    input  logic         tag_words_i,
+    output xfer_e        xfer_o,
+    output logic         broadcast_o,
+    output logic  [ 5:0] words_o,
+    output logic         moves_data_o,
+    output logic         receive_o,
+    output logic  [ 4:0] rows_o,
+    output logic         command_error_o,
+    output logic         rt1_used_o,
+    output logic         rt2_used_o
 );
 
   localparam logic [4:0] ModeSubaddressLow = 5'd0;
@@ -76,19 +74,17 @@ module ep_retry_decode
     end
   end
 
-  // buffer rows, tags are stored with received words only
+  // buffer rows
   always_comb begin
-    if (receive_o && tag_words_i) begin
+    if (tag_words_i) begin
       rows_o = 5'((words_o + 6'd1) >> 1);
     end else begin
       rows_o = 5'((words_o + 6'd3) >> 2);
     end
   end
 
-  // terminals that take health events, the transmitting one first in rt-rt
-  assign first_rt_o = rt_rt_i ? command2.rt : command1.rt;
-  assign first_rt_valid_o = rt_rt_i || !broadcast1;
-  assign second_rt_o = command1.rt;
-  assign second_rt_valid_o = rt_rt_i && !broadcast1;
+  // addressed terminals, which take health events and steer the bus choice
+  assign rt1_used_o = !broadcast1;
+  assign rt2_used_o = rt_rt_i;
 
 endmodule
