@@ -20,6 +20,8 @@ module ep_sched_timer
 
   `include "ep_assert.svh"
 
+chip_time_t start_before_q;
+  logic start_zero_q;
   logic start_reached_q;
   logic running_q;
   logic running_d;
@@ -35,12 +37,18 @@ module ep_sched_timer
   offset_t minor_period_d;
   logic tick;
 
-  // start time compare, registered one cycle ahead of use
+  // start time compare against START_TIME - 1 formed a cycle earlier, so that
+  // start_reached_q holds chip time >= START_TIME for the current cycle with
+  // only a comparator behind the chip time input
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      start_before_q <= '0;
+      start_zero_q <= 1'b1;
       start_reached_q <= 1'b0;
     end else begin
-      start_reached_q <= ({1'b0, time_i} + (TimeW + 1)'(1)) >= {1'b0, cfg_i.start_time};
+      start_before_q <= cfg_i.start_time - TimeW'(1);
+      start_zero_q <= (cfg_i.start_time == '0);
+      start_reached_q <= start_zero_q || (time_i >= start_before_q);
     end
   end
 
@@ -98,6 +106,8 @@ module ep_sched_timer
   logic unused;
   assign unused = ^{cfg_i.aper_enable};
 
+  `EP_ASSERT(StartReachedExact_A, rst_ni ##1 $stable(cfg_i.start_time) ##1 $stable(cfg_i.start_time)
+                                  |-> start_reached_q == (time_i >= cfg_i.start_time))
   `EP_ASSERT(TickNeedsEnable_A, tick |-> cfg_i.enable)
   `EP_ASSERT(NowMonotonic_A, !tick && rst_ni |=> (now_q == '1) || (now_q == $past(now_q)
                              + OffsetW'(1)))
