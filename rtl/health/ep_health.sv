@@ -33,6 +33,7 @@ module ep_health
   localparam logic [HealthCountW-1:0] FailuresMax = '1;
   localparam logic [StreakW-1:0] StreakMax = '1;
   localparam int unsigned LogBusBit = 8;
+  localparam int unsigned RtSlots = 2 ** $bits(rt_addr_t);
 
   typedef enum logic [2:0] {
     H_CLEAR,
@@ -92,9 +93,12 @@ module ep_health
   assign log_valid_o = log_valid_q;
   assign log_o = log_q;
 
+  // rt 31 reads a zero pad bit
   function automatic logic demoted_at(input logic [NumBuses-1:0][NumRts-1:0] table_i,
                                       input logic bus, input rt_addr_t rt);
-    return (rt != rt_addr_t'(BroadcastRt)) && table_i[bus][rt];
+    logic [RtSlots-1:0] row;
+    row = RtSlots'(table_i[bus]);
+    return row[rt];
   endfunction
 
   // counts after one event

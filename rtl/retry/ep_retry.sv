@@ -40,6 +40,7 @@ module ep_retry
   localparam int unsigned RowW = RamAddrW + 1;
   localparam logic [RowW-1:0] DataEndRow = RowW'(RamRows);
   localparam int unsigned HealthSlots = 2;
+  localparam int unsigned RtSlots = 2 ** $bits(rt_addr_t);
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -123,9 +124,12 @@ module ep_retry
       .rt2_used_o     (rt2_used)
   );
 
+  // rt 31 reads a zero pad bit
   function automatic logic demoted_for(input logic [NumBuses-1:0][NumRts-1:0] table_i,
                                        input logic bus, input rt_addr_t rt, input logic used);
-    return used && (rt != rt_addr_t'(BroadcastRt)) && table_i[bus][rt];
+    logic [RtSlots-1:0] row;
+    row = RtSlots'(table_i[bus]);
+    return used && row[rt];
   endfunction
 
   function automatic logic buffer_fits(input ram_addr_t buffer, input logic [4:0] rows_i);
@@ -141,11 +145,11 @@ module ep_retry
   logic preferred_bus;
   logic bus_first;
 
-  command_t command1;
-  command_t command2;
+  rt_addr_t rt1;
+  rt_addr_t rt2;
 
-  assign command1 = command_t'(offer_q.cfg.command1);
-  assign command2 = command_t'(offer_q.cfg.command2);
+  assign rt1 = offer_q.cfg.command1[$bits(command_t)-1-:$bits(rt_addr_t)];
+  assign rt2 = offer_q.cfg.command2[$bits(command_t)-1-:$bits(rt_addr_t)];
   assign preferred_bus = offer_q.cfg.preferred_bus;
   assign desc_error = command_error_q || (moves_data_q && (!buffer_fits(
       offer_q.cfg.buffer0, rows_q
@@ -168,9 +172,9 @@ module ep_retry
 
   for (genvar bus = 0; bus < NumBuses; bus++) begin : g_demoted
     assign demoted_any[bus] = demoted_for(
-        demoted_i, bus, command1.rt, rt1_used_q
+        demoted_i, bus, rt1, rt1_used_q
     ) || demoted_for(
-        demoted_i, bus, command2.rt, rt2_used_q
+        demoted_i, bus, rt2, rt2_used_q
     );
   end
 
@@ -405,8 +409,8 @@ module ep_retry
   logic health_rt1_due;
   logic health_rt2_due;
 
-  assign health_rt1 = '{rt: command1.rt, bus: bus_q, good: good};
-  assign health_rt2 = '{rt: command2.rt, bus: bus_q, good: good};
+  assign health_rt1 = '{rt: rt1, bus: bus_q, good: good};
+  assign health_rt2 = '{rt: rt2, bus: bus_q, good: good};
   assign health_rt1_due = rt1_used_q && (good || (fault && !(rt2_used_q && result_q.fault_second)));
   assign health_rt2_due = rt2_used_q && (good || (fault && result_q.fault_second));
 
