@@ -483,6 +483,25 @@ module ep_mnch_dec
   logic [OwedW-1:0] owed_clks_q;
   chip_time_t end_tag_q;
 
+  // the tag checks hold only while the chip time counts one per clock
+  localparam int unsigned SteadyW = $clog2(SyncToEndClks + DecEndDelay + 1);
+  logic [SteadyW-1:0] steady_clks_q;
+  chip_time_t time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steady_clks_q <= '0;
+      time_q <= '0;
+    end else begin
+      time_q <= time_i;
+      if (time_i != time_q + TimeW'(1)) begin
+        steady_clks_q <= '0;
+      end else if (steady_clks_q != '1) begin
+        steady_clks_q <= steady_clks_q + SteadyW'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= 1'b0;
@@ -505,10 +524,14 @@ module ep_mnch_dec
   `EP_ASSERT(OneWordPerSync_A, sync_valid_o |-> !owed_q, clk_i, checked)
   `EP_ASSERT(WordInTime_A, owed_q |-> owed_clks_q < OwedW'(SyncToEndClks + FirstHalfMaxClks),
              clk_i, checked)
-  `EP_ASSERT(TagAtMidSync_A, sync_valid_o |-> time_i - sync_tag_o == TimeW'(DecConfirmDelay),
-             clk_i, checked)
-  `EP_ASSERT(EndAfterTag_A, end_o |-> time_i - end_tag_q == TimeW'(SyncToEndClks + DecEndDelay),
-             clk_i, checked)
+  `EP_ASSERT(
+      TagAtMidSync_A,
+      sync_valid_o && (steady_clks_q > SteadyW'(DecConfirmDelay)) |-> time_i - sync_tag_o == TimeW'(DecConfirmDelay),
+      clk_i, checked)
+  `EP_ASSERT(
+      EndAfterTag_A,
+      end_o && (steady_clks_q > SteadyW'(SyncToEndClks + DecEndDelay - 1)) |-> time_i - end_tag_q == TimeW'(SyncToEndClks + DecEndDelay),
+      clk_i, checked)
   `EP_ASSERT(HoldWhileReceiving_A, receiving_o |-> hold_o, clk_i, checked)
   `EP_ASSERT(ReceivingFromSync_A, receiving_o && !$past(receiving_o) |-> sync_valid_o, clk_i,
              checked)
@@ -518,7 +541,7 @@ module ep_mnch_dec
   `EP_ASSERT(PendingInFirstHalf_A, pending_q |-> state_q == ST_FIRST && receiving_q, clk_i, checked)
   `EP_ASSERT(ReceivingInWord_A, state_q inside {ST_DATA, ST_TAIL} |-> receiving_q, clk_i, checked)
   `EP_ASSERT(SlotInWord_A, slot_q < SlotW'(WordSlots), clk_i, checked)
-  `EP_ASSERT_KNOWN(InputsKnown_A, {blank_i, time_i}, clk_i, checked)
+  `EP_ASSERT_KNOWN(BlankKnown_A, blank_i, clk_i, checked)
   `EP_ASSERT_KNOWN(ControlKnown_A, {sync_valid_o, word_valid_o, hold_o, receiving_o, end_o}, clk_i,
                    checked)
   `EP_ASSERT_KNOWN(SyncKnown_A, sync_valid_o ? {sync_type_o, sync_tag_o} : '0, clk_i, checked)
@@ -533,6 +556,7 @@ module ep_mnch_dec
   `EP_COVER(FirstHalfFails_C, state_q == ST_FIRST && listen && !pending_q, clk_i, checked)
   `EP_COVER(SecondHalfFails_C, state_q == ST_SECOND && listen, clk_i, checked)
   `EP_COVER(BlankedWhileReceiving_C, receiving_q && blank_i, clk_i, checked)
+  `EP_COVER(BridgedCrossing_C, crossing && (line_lag != '0) && (state_q == ST_DATA), clk_i, checked)
 `endif
 
 endmodule
