@@ -82,7 +82,7 @@ gap. Half-bits are exactly 32 clocks.
 
 The block never transmits on both buses at once. It never starts a
 transmission while a response is arriving, that is, when the first edge of a
-response reached the pins at least the decoder's input latency (4 clocks)
+response reached the pins at least the decoder's input latency (6 clocks)
 before the start. It never cuts its own transmission, except by the
 fail-safe.
 
@@ -112,14 +112,17 @@ A transmission starts when all of the following hold:
 * no start hold applies.
 
 The gap reference points are the end of every transmitted or received word
-on either bus, every ``D``, and every fail-safe trip. A start may be at the
-earliest in the cycle ``reference + GAP``.
+on either bus, the ``D`` of every window in which no response was confirmed
+by ``D``, and every fail-safe trip. A start may be at the earliest in the
+cycle ``reference + GAP``. A response that is heard therefore sets the gap
+from its own end, not from its window's ``D``.
 
-A start is held for at most one sync decision time (92 clocks) after a
+A start is held for at most one sync decision time (193 clocks) after a
 line-activity onset on either bus that is not the block's own echo, and,
-once a valid sync is confirmed, until that response ends. Activity that fails
-to form a sync releases the hold. A start that is held by an onset in the
-decision time before its release is therefore later than ``reference + GAP``.
+once a valid sync is confirmed, until that response ends (19 clocks after the
+line goes idle). Activity that fails to form a sync releases the hold. A
+start that is held by an onset in the decision time before its release is
+therefore later than ``reference + GAP``.
 
 Message descriptors
 -------------------
