@@ -117,6 +117,10 @@ module ep_msg_seq
   logic check_finish;
   attempt_result_t check_result;
   logic resp_start;
+  logic window_deadline;
+  logic window_open;
+  logic heard_q;
+  logic heard_d;
   logic resp_word;
   logic resp_end;
 
@@ -412,9 +416,32 @@ module ep_msg_seq
       .tag_i      (sync_tag),
       .tag_late_o (tag_late),
       .ref_o      (window_ref),
-      .deadline_o (deadline_o),
+      .deadline_o (window_deadline),
       .decide_o   (decide)
   );
+
+  // a window whose response was already confirmed takes its gap from the response end, not from D
+  assign window_open = (last_parity && (state_q == SEQ_RUN)) || check_start_ref;
+
+  always_comb begin
+    heard_d = heard_q;
+    if (window_open) begin
+      heard_d = 1'b0;
+    end
+    if (resp_start) begin
+      heard_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heard_q <= 1'b0;
+    end else begin
+      heard_q <= heard_d;
+    end
+  end
+
+  assign deadline_o = window_deadline && !heard_q;
 
   ep_seq_check u_check (
       .clk_i        (clk_i),
