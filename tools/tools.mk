@@ -20,5 +20,7 @@ SYNTH_CMD = gatesyn --top ep_bc \
   --lef $(IHP_STDCELL)/lef/sg13g2_tech.lef --lef $(IHP_STDCELL)/lef/sg13g2_stdcell.lef \
   --lef $(IHP_SRAM)/lef/$(SRAM_MACRO).lef \
   --sdc syn/ep_bc.sdc --same-polarity --threads $(NPROC) \
-  --blackbox $(SRAM_MACRO) -I rtl/pkg -o $(SYNTH_DIR)/ep_bc.v \
-  $(IHP_SRAM)/verilog/$(SRAM_MACRO).v -F rtl/ep_bc.f
+  --blackbox $(SRAM_MACRO) -I rtl/pkg -o $(SYNTH_DIR)/ep_bc.v --stat $(SYNTH_DIR)/cells.txt \
+  syn/sram_macro_stub.v -F rtl/ep_bc.f
+# the synthesis summary line that holds the cell count and the slack
+SYNTH_SUMMARY_PATTERN := FLOW-040
