@@ -34,7 +34,8 @@ test: test-dec test-top
 
 synth:
 	mkdir -p $(SYNTH_DIR)
-	$(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	@grep -e '$(SYNTH_SUMMARY_PATTERN)' $(SYNTH_DIR)/synth.log || { echo "no synthesis summary"; exit 1; }
 
 clean:
 	rm -rf build
