@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
-from bus import PERIOD_PS, LineMonitor, TimeBase
+from bus import PERIOD_PS, LineMonitor, TimeBase, noise_burst
 from regs import REGS
 from rt import RtSet
 
@@ -34,6 +34,7 @@ class Bench:
         for monitor in self.lines + self.pins:
             monitor.start()
         self.rts = RtSet(self, seed=self.seed)
+        self.violations = int(self.dut.violations.value)
         await self.reset(reset_cycles)
 
     async def reset(self, cycles=10):
@@ -41,6 +42,13 @@ class Bench:
         await self.cycles(cycles)
         self.dut.rst_n.value = 1
         await self.cycles(3)
+
+    def new_round(self):
+        """Forget what the monitors and RTs saw, for a fresh scenario."""
+        for monitor in self.lines + self.pins:
+            monitor.transmissions.clear()
+            monitor.problems.clear()
+        self.rts.clear()
 
     async def cycles(self, count):
         for _ in range(count):
@@ -77,6 +85,12 @@ class Bench:
         await RisingEdge(dut.clk)
         dut.sync_load.value = 0
         dut.sync_enable.value = int(enable)
+
+    def noise(self, bus, pin_cycle, clocks, gaps=False):
+        """A burst that never forms a sync, reaching rx_p/rx_n of `bus` in pin_cycle."""
+        start_ps = self.timebase.ps(pin_cycle) + PERIOD_PS // 2 - self.xcvr_delay_ps
+        timed = noise_burst(start_ps, clocks, self.random, gaps=gaps)
+        return cocotb.start_soon(self.rts.junk[bus].play(timed))
 
     def sync_off(self):
         self.dut.sync_enable.value = 0

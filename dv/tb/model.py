@@ -211,6 +211,7 @@ class Event:
     detail_mask: int = 0xFFFFFFFF
     detail_slack: int = 0
     early: int = 4
+    optional: bool = False
 
     def describe(self):
         return (f"{REGS.event_name(self.code)} index {self.index} bus {self.bus} attempt {self.attempt}"
@@ -228,6 +229,8 @@ class Window:
     faulty: bool = False
     late_onset: int = None
     late_end: int = None
+    late_event: tuple = None
+    extra_late: tuple = None
 
 
 @dataclass
@@ -247,6 +250,8 @@ class Attempt:
     responses: list = field(default_factory=list)
     late_onset: int = None
     late_end: int = None
+    late_event: tuple = None
+    extra_late: tuple = None
 
 
 @dataclass
@@ -329,6 +334,7 @@ class Model:
         self.end_counts = dict(end_counts or {})
         self.health = {(rt, bus): HealthEntry() for rt in range(31) for bus in (0, 1)}
         self.health_changes = []
+        self.history = {}
         self.current = {}
         self.swap_applied = {}
         self.messages = []
@@ -367,6 +373,7 @@ class Model:
         if rt >= 31:
             return
         entry = self.health[(rt, bus)]
+        self.history.setdefault((rt, bus), [replace(entry)])
         demote_n, restore_m = self.thresholds(cause)
         if good:
             entry.consecutive = 0
@@ -385,13 +392,16 @@ class Model:
                 entry.demoted = True
                 self.log(REGS.EV_DEMOTED, 0, bus, 0, rt | bus << 8, cause,
                          check_index=False, check_attempt=False)
+        self.history[(rt, bus)].append(replace(entry))
 
     def host_restore(self, rt, bus, cause):
         entry = self.health[(rt, bus)]
         if entry.demoted:
             self.log(REGS.EV_RESTORED, 0, bus, 0, rt | bus << 8, cause, check_index=False, check_attempt=False)
+        self.history.setdefault((rt, bus), [replace(entry)])
         entry.failures = entry.consecutive = entry.good_streak = 0
         entry.demoted = False
+        self.history[(rt, bus)].append(replace(entry))
 
     # one response window
 
@@ -420,8 +430,6 @@ class Model:
         if response.junk:
             result.outcome = OK if silent else NO_RESPONSE
             result.faulty = not silent
-            result.late_onset = mid - SYNC_HALF
-            result.late_end = end
             return result, response
         if response.bus != bus:
             self.log(REGS.EV_WRONG_BUS, index, bus, attempt_number, first_word | first_sync << 16, mid,
@@ -433,8 +441,7 @@ class Model:
             result.late_end = end
             return result, response
         if mid > d:
-            self.log(REGS.EV_LATE_RESPONSE, index, bus, attempt_number, first_word | first_sync << 16, mid,
-                     check_index=False, check_attempt=False)
+            result.late_event = (first_word | first_sync << 16, mid)
             result.outcome = OK if silent else NO_RESPONSE
             result.faulty = not silent
             result.late_onset = mid - SYNC_HALF
@@ -512,6 +519,11 @@ class Model:
                     record.d = p + s.timeout
                     return record
             if one.outcome != OK:
+                if one.late_event is not None and self.receiver_answers(desc, sender, receiver_reply):
+                    mid = one.late_event[1] + WORD * desc.words + SYNC_TO_PARITY + receiver_reply.response_time
+                    status = build_response(first.rt, receiver_reply, bus, 0, []).words[0]
+                    record.extra_late = (status[1] | status[0] << 16, mid)
+                    one.late_end = max(one.late_end, mid - SYNC_HALF + WORD)
                 record.outcome = one.outcome
                 if one.faulty:
                     record.health.append((second.rt, False))
@@ -559,9 +571,23 @@ class Model:
         self.note_late(record, one)
         return record
 
+    @staticmethod
+    def receiver_answers(desc, sender, receiver_reply):
+        """The receiving RT answers only after a whole, valid reply of the sender."""
+        if desc.broadcast or receiver_reply is None or receiver_reply.unsolicited or sender is None:
+            return False
+        if receiver_reply.kind == "mute":
+            return False
+        words = sender.words
+        status_sync, status, _ = words[0]
+        return (len(words) == desc.words + 1 and not any(w[2] for w in words) and status_sync == 1
+                and status >> 11 == desc.second.rt and not status & (STATUS_BUSY | STATUS_MESSAGE_ERROR)
+                and not sender.junk)
+
     def note_late(self, record, window):
         record.late_onset = window.late_onset
         record.late_end = window.late_end
+        record.late_event = window.late_event
 
     def widen(self, mark, early):
         """Events decided anywhere inside an attempt may be recorded before its
@@ -693,6 +719,8 @@ class Model:
                 self.health_event(rt, bus, good, cause)
             self.widen(mark, cause - record.start)
             if record.outcome == OK or not policy.triggers(record.outcome) or number >= policy.retries:
+                if record.late_event is not None:
+                    self.late_response(message, record, None, None, None)
                 mark = len(self.events)
                 self.finish(message, record.outcome, cause)
                 self.widen(mark, cause - record.start)
@@ -702,7 +730,31 @@ class Model:
             number += 1
             bus = self.next_bus(desc, policy, bus, number)
             hold = (record.late_onset, record.late_end) if record.late_onset is not None else None
+            candidate, _ = self.next_start(record.reference)
             start, slack = self.next_start(record.reference, hold)
+            if record.late_event is not None:
+                self.late_response(message, record, candidate, bus, number)
+
+    def late_response(self, message, record, candidate, bus, number):
+        """A status after D is a late response when no attempt is open, and
+        words on the other bus of the next attempt once that has started."""
+        detail, mid = record.late_event
+        onset = record.late_onset
+        if record.extra_late is not None:
+            extra_detail, extra_mid = record.extra_late
+            self.log(REGS.EV_LATE_RESPONSE, message.index, record.bus, record.number, extra_detail, extra_mid,
+                     check_index=False, check_attempt=False, optional=candidate is not None)
+        late = dict(check_index=False, check_attempt=False)
+        wrong = dict(check_bus=False)
+        if candidate is None or onset <= candidate - INPUT_LATENCY:
+            self.log(REGS.EV_LATE_RESPONSE, message.index, record.bus, record.number, detail, mid, **late)
+        elif onset >= candidate:
+            if bus != record.bus:
+                self.log(REGS.EV_WRONG_BUS, message.index, bus, number, detail, mid, **wrong)
+        else:
+            self.log(REGS.EV_LATE_RESPONSE, message.index, record.bus, record.number, detail, mid, optional=True,
+                     **late)
+            self.log(REGS.EV_WRONG_BUS, message.index, bus, number, detail, mid, optional=True, **wrong)
 
     def skip(self, index, cause, scheduled=True, frame=None, target=None):
         message = Message(index, self.descriptors[index], scheduled, frame=frame, target=target)

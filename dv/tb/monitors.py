@@ -163,7 +163,8 @@ def compare_log(checker, model, entries, overflow=0, window=LOG_WINDOW):
             found = entry
             break
         if found is None:
-            missing.append(event)
+            if not event.optional:
+                missing.append(event)
         else:
             remaining.remove(found)
     if overflow:
@@ -206,8 +207,8 @@ async def compare_health(checker, model, host, rts=range(31), window=LOG_WINDOW)
 
 def check_one_transmitter(checker, bench):
     """Invariant 1: the SV tally, and no overlap of the two buses' transmissions."""
-    violations = int(bench.dut.violations.value)
-    checker.equal(violations, 0, "invariant 1 violations counted at the pins")
+    violations = int(bench.dut.violations.value) - bench.violations
+    checker.equal(violations, 0, "invariant 1 violations counted at the pins in this test")
     spans = sorted((item.start_ps, item.end_ps, monitor.bus)
                    for monitor in bench.pins for item in monitor.transmissions)
     for (start, end, bus), (next_start, _, next_bus) in zip(spans, spans[1:]):

@@ -224,6 +224,14 @@ class RtSet:
         for bus, monitor in enumerate(bench.lines):
             monitor.listeners.append(self.on_transmission)
 
+    def clear(self):
+        for terminal in self.terminals.values():
+            terminal.commands = 0
+            terminal.received.clear()
+            terminal.sent.clear()
+        self.pending = [None, None]
+        self.problems.clear()
+
     def behave(self, rt, behaviour):
         self.terminals[rt].behaviour = behaviour
 

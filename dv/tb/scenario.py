@@ -1,5 +1,7 @@
 from dataclasses import replace
 
+import cocotb
+
 from bench import start_log_reader
 from model import RECEIVES, TRANSMITS, Descriptor, Model, Settings, decode_result
 from monitors import (Checker, LogReader, check_ends, check_late_starts, check_one_transmitter, compare_counters,
@@ -38,6 +40,7 @@ class Scenario:
         self.checker = Checker(bench.dut._log)
         self.model = None
         self.counters = None
+        self.health_changes = []
 
     # layout
 
@@ -131,6 +134,10 @@ class Scenario:
         """Run `frames` minor frames from a tick `lead` clocks after ENABLE,
         stop the sync strobe after the last tick and wait for the buses to
         go quiet."""
+        await self.begin(frames, lead, aperiodic)
+        await self.end()
+
+    async def begin(self, frames, lead=3000, aperiodic=False):
         bench = self.bench
         await self.program(start_time=bench.now())
         self.reader = start_log_reader(bench, self.log)
@@ -140,11 +147,24 @@ class Scenario:
         await bench.sync(first, period)
         self.ticks = bench.ticks(first, period, frames)
         self.frames = frames
-        await bench.wait_until(self.ticks[-1] + 16)
-        bench.sync_off()
-        last = self.lists[(frames - 1) % self.settings.minor_count]
+        self.stopper = cocotb.start_soon(self.stop_sync())
+
+    async def stop_sync(self):
+        await self.bench.wait_until(self.ticks[-1] + 16)
+        self.bench.sync_off()
+
+    async def end(self):
+        bench = self.bench
+        await self.stopper
+        last = self.lists[(self.frames - 1) % self.settings.minor_count]
         await bench.wait_until(self.ticks[-1] + max((offset for _, offset in last), default=0) + 16)
         await bench.quiet(self.settings.timeout + self.settings.gap + 4000)
+
+    def target(self, index, occurrence=0):
+        """T0 + offset of a scheduled descriptor, once the ticks are known."""
+        found = [self.ticks[frame] + offset for frame in range(self.frames)
+                 for entry, offset in self.lists[frame % self.settings.minor_count] if entry == index]
+        return found[occurrence]
 
     async def collect(self):
         self.reader.cancel()
@@ -160,6 +180,7 @@ class Scenario:
         end_counts = {index: row >> REGS.RES_END_COUNT_SHIFT & REGS.RES_END_COUNT_MASK
                       for index, row in self.first_rows.items()}
         self.model = Model(self.settings, self.descriptors, self.behaviours, end_counts, **options)
+        self.model.health_changes = list(self.health_changes)
         self.model.run_frames(self.lists, self.ticks, self.frames)
         return self.model
 

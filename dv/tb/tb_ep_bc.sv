@@ -188,53 +188,50 @@ module tb_ep_bc
   always @(rt_a) resp_pins[0] <= #(XcvrDelayPs * 1ps) |rt_a;
   always @(rt_b) resp_pins[1] <= #(XcvrDelayPs * 1ps) |rt_b;
 
-  // invariant 1 at the pins
+  // invariant 1 at the pins; a response counts as arriving once its first
+  // edge has been at the pins for 4 clocks, the input latency the interface
+  // specification states (not the package constant, which may change)
+  localparam int unsigned ArrivingClks = 4;
+
   logic checking;
   logic [NumBuses-1:0] tx_inh_prev;
   logic [NumBuses-1:0] start;
-  logic [NumBuses-1:0][7:0] resp_age;
+  logic [7:0] resp_age_a;
+  logic [7:0] resp_age_b;
+  logic arriving;
   logic [31:0] violations;
 
   initial begin
     checking   = 1'b0;
     violations = '0;
+    resp_age_a = '0;
+    resp_age_b = '0;
   end
 
   always @(posedge rst_n) checking <= 1'b1;
 
   always @(posedge clk) begin
     tx_inh_prev <= tx_inh;
-    for (int b = 0; b < NumBuses; b++) begin
-      if (!resp_pins[b]) begin
-        resp_age[b] <= '0;
-      end else if (resp_age[b] != '1) begin
-        resp_age[b] <= resp_age[b] + 1'b1;
-      end
-    end
+    resp_age_a  <= !resp_pins[0] ? '0 : resp_age_a + 8'(resp_age_a != '1);
+    resp_age_b  <= !resp_pins[1] ? '0 : resp_age_b + 8'(resp_age_b != '1);
   end
 
   assign start = tx_inh_prev & ~tx_inh;
+  assign arriving = resp_age_a >= 8'(ArrivingClks) || resp_age_b >= 8'(ArrivingClks);
 
   for (genvar b = 0; b < NumBuses; b++) begin : g_bus
     `EP_ASSERT(a_pins_known, !$isunknown({tx_inh[b], tx_p[b], tx_n[b]}), clk, checking)
     `EP_ASSERT(a_idle_pins, !tx_inh[b] || (!tx_p[b] && !tx_n[b]), clk, checking)
     `EP_ASSERT(a_driven_pins, tx_inh[b] || (tx_p[b] ^ tx_n[b]), clk, checking)
-    `EP_ASSERT(a_no_start_on_response,
-               !start[b] || (resp_age[0] < DecInputLatency && resp_age[1] < DecInputLatency), clk,
-               checking)
+    `EP_ASSERT(a_no_start_on_response, !start[b] || !arriving, clk, checking)
   end
 
   `EP_ASSERT(a_one_bus_at_a_time, tx_inh[0] || tx_inh[1], clk, checking)
 
   // counted for cocotb, which reads the tally at the end of every test
   always @(posedge clk) begin
-    if (checking) begin
-      if (!tx_inh[0] && !tx_inh[1]) violations <= violations + 1;
-      for (int b = 0; b < NumBuses; b++) begin
-        if (start[b] && (resp_age[0] >= DecInputLatency || resp_age[1] >= DecInputLatency)) begin
-          violations <= violations + 1;
-        end
-      end
+    if (checking && ((!tx_inh[0] && !tx_inh[1]) || (start != '0 && arriving))) begin
+      violations <= violations + 1;
     end
   end
 

@@ -2,33 +2,9 @@ import random
 
 import cocotb
 
-from bench import Bench
-from model import DESC_ERROR, Descriptor, Settings
+from model import Descriptor
 from rt import Behaviour, Reply, command, mode_command
-from scenario import Scenario
-from transfers import KINDS, Replies, make_descriptor
-
-FRAME = 120_000
-
-
-async def setup(dut, name, **settings):
-    bench = Bench(dut, seed=cocotb.RANDOM_SEED)
-    await bench.start()
-    await bench.wait_clear()
-    scenario = Scenario(bench, Settings(minor_period=FRAME, minor_count=64, demote_n=0, **settings), name)
-    return bench, scenario
-
-
-async def run(scenario, indices, buffers=True, health=True):
-    frames = scenario.layout(indices)
-    await scenario.load()
-    await scenario.run_frames(frames)
-    await scenario.collect()
-    scenario.predict()
-    await scenario.verify(health=health)
-    if buffers:
-        await scenario.compare_received_buffers()
-    scenario.checker.check()
+from transfers import KINDS, Replies, make_descriptor, run, setup
 
 
 @cocotb.test()
@@ -154,14 +130,7 @@ async def descriptor_errors_end_without_bus_activity(dut):
     for index, descriptor in enumerate(bad, start=1):
         scenario.add(index, descriptor)
         scenario.checker.expect(descriptor.error(), f"descriptor {index} is meant to be invalid")
-    frames = scenario.layout(range(1, len(bad) + 1), spare=1000)
-    await scenario.load()
-    await scenario.run_frames(frames)
-    await scenario.collect()
-    model = scenario.predict()
-    scenario.checker.expect(all(m.outcome == DESC_ERROR for m in model.messages), "model outcome")
-    await scenario.verify(health=False)
-    scenario.checker.check()
+    await run(scenario, range(1, len(bad) + 1), buffers=False, health=False, spare=1000)
 
 
 @cocotb.test()

@@ -1,5 +1,11 @@
-from model import Descriptor
+import cocotb
+
+from bench import Bench
+from model import Descriptor, Settings
 from rt import command, mode_command
+from scenario import Scenario
+
+FRAME = 120_000
 
 KINDS = ("bc_rt", "rt_bc", "rt_rt", "mode", "mode_bc_data", "mode_rt_data")
 
@@ -54,3 +60,30 @@ class Replies:
     def apply(self, scenario, behaviour_type, default):
         for rt, sequence in self.sequences.items():
             scenario.behave(rt, behaviour_type(default, sequence=sequence))
+
+
+async def setup(dut, name, frame=FRAME, **settings):
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED)
+    await bench.start()
+    await bench.wait_clear()
+    settings.setdefault("demote_n", 0)
+    scenario = Scenario(bench, Settings(minor_period=frame, minor_count=64, **settings), name)
+    return bench, scenario
+
+
+async def run(scenario, indices, buffers=True, health=True, spare=3000, check=True, during=None):
+    """Lay out, run and check; `during` is awaited once the ticks are known."""
+    frames = scenario.layout(indices, spare)
+    await scenario.load()
+    await scenario.begin(frames)
+    if during is not None:
+        await during(scenario)
+    await scenario.end()
+    await scenario.collect()
+    scenario.predict()
+    await scenario.verify(health=health)
+    if buffers:
+        await scenario.compare_received_buffers()
+    if check:
+        scenario.checker.check()
+    return scenario

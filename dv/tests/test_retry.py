@@ -1,0 +1,192 @@
+import random
+
+import cocotb
+
+from model import NO_RESPONSE, Policy, Settings
+from rt import Behaviour, Reply
+from scenario import Scenario
+from transfers import FRAME, make_descriptor, run, setup
+
+MUTE = Reply(kind="mute")
+
+
+def retry_deviations(scenario):
+    """Start of every retry after a timeout, minus D + GAP of the attempt before."""
+    model = scenario.model
+    seen = scenario.bench.starts()
+    expected = [(message, attempt) for message in model.messages for attempt in message.attempts]
+    deviations = []
+    for (_, start, _), (message, attempt) in zip(seen, expected):
+        if attempt.number == 0:
+            continue
+        before = message.attempts[attempt.number - 1]
+        if before.outcome == NO_RESPONSE and before.reference == before.d and before.late_onset is None:
+            deviations.append(start - (before.d + scenario.settings.gap))
+    return deviations
+
+
+def random_policies(rng):
+    policies = []
+    for _ in range(8):
+        policies.append(Policy(retries=rng.randrange(1, 8), alternate_first=rng.random() < 0.5,
+                               no_response=True, format=rng.random() < 0.5))
+    return policies
+
+
+@cocotb.test()
+async def alternate_bus_retry_starts_at_timeout_plus_gap(dut):
+    """Retries after timeouts over random TIMEOUT, GAP and policies, each within one clock of D + GAP."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench, scenario = await setup(dut, "alternate_bus_retry_starts_at_timeout_plus_gap")
+    deviations = []
+    for round_number in range(3):
+        if round_number:
+            await bench.reset()
+            await bench.wait_clear()
+            bench.new_round()
+            scenario = Scenario(bench, Settings(minor_period=FRAME, minor_count=64, demote_n=0),
+                                f"alternate_bus_retry_starts_at_timeout_plus_gap_{round_number}")
+        settings = scenario.settings
+        settings.gap = rng.randrange(128, 1500)
+        settings.timeout = rng.randrange(260, 2600)
+        settings.resp_min, settings.resp_max = 0, 4095
+        settings.policies = random_policies(rng)
+        index = 1
+        order = []
+        for rt in range(1, 31, 2):
+            kind = rng.choice(("bc_rt", "rt_bc", "rt_rt", "mode_rt_data"))
+            bus = rng.randrange(2)
+            good = Reply(response_time=rng.randrange(210, min(settings.timeout, 700) + 1))
+            pattern = rng.choice(("other bus", "silent", "first attempts"))
+            if pattern == "other bus":
+                behaviour = Behaviour(good, per_bus={bus: MUTE})
+            elif pattern == "silent":
+                behaviour = Behaviour(MUTE)
+            else:
+                behaviour = Behaviour(good, sequence=[MUTE] * rng.randrange(1, 4))
+            if kind == "rt_rt":
+                scenario.behave(rt, Behaviour(good))
+                scenario.behave(rt + 1, behaviour)
+                descriptor = make_descriptor(scenario, rng, kind, rt, bus, words=rng.randrange(1, 9), sender=rt + 1)
+            else:
+                scenario.behave(rt, behaviour)
+                descriptor = make_descriptor(scenario, rng, kind, rt, bus, words=rng.randrange(1, 9))
+            descriptor.policy = rng.randrange(8)
+            descriptor.forced_bus = rng.random() < 0.15
+            scenario.add(index, descriptor)
+            order.append(index)
+            index += 1
+        await run(scenario, order, check=False)
+        deviations += retry_deviations(scenario)
+        scenario.checker.check()
+    worst = max((abs(d) for d in deviations), default=None)
+    dut._log.info(f"retry start deviation: worst {worst} clocks over {len(deviations)} retries")
+    assert deviations, "no retry after a timeout was measured"
+    assert all(0 <= d <= 1 for d in deviations), f"retry starts off D + GAP by {sorted(set(deviations))}"
+
+
+@cocotb.test()
+async def retry_policies_orders_and_triggers(dut):
+    """Each trigger with its bit set and clear, both orders, forced bus and eight attempts."""
+    bench, scenario = await setup(dut, "retry_policies_orders_and_triggers", resp_min=0, resp_max=4095)
+    rng = random.Random(cocotb.RANDOM_SEED)
+    settings = scenario.settings
+    settings.policies = [
+        Policy(1, True, busy=True),
+        Policy(1, True, no_response=True, format=True, msg_error=True),
+        Policy(3, False, msg_error=True),
+        Policy(2, True, format=True),
+        Policy(4, False, no_response=True),
+        Policy(2, True, no_response=True),
+        Policy(7, True, no_response=True),
+        Policy(0, True, no_response=True, format=True, msg_error=True, busy=True),
+    ]
+    good = Reply(response_time=420)
+    cases = [
+        ("busy, busy trigger", 0, [Reply(kind="busy")], 0, False),
+        ("busy, no busy trigger", 1, [Reply(kind="busy")], 1, False),
+        ("message error twice, same bus first", 2, [Reply(kind="msg_error")] * 2, 0, False),
+        ("wrong address always, format trigger", 3, [Reply(kind="wrong_address")] * 9, 1, False),
+        ("parity error, no format trigger", 0, [Reply(kind="noisy")], 0, False),
+        ("silent, same bus first", 4, [MUTE] * 9, 0, False),
+        ("silent, forced bus B", 5, [MUTE] * 9, 1, True),
+        ("silent on bus A only", 5, [], 0, False),
+        ("silent, seven retries", 6, [MUTE] * 9, 1, False),
+        ("busy, no retries", 7, [Reply(kind="busy")], 0, False),
+        ("late then good", 5, [Reply(response_time=1500)], 0, False),
+    ]
+    order = []
+    for index, (name, policy, sequence, bus, forced) in enumerate(cases, start=1):
+        rt = index
+        per_bus = {0: MUTE} if name == "silent on bus A only" else None
+        scenario.behave(rt, Behaviour(good, per_bus=per_bus, sequence=sequence))
+        descriptor = make_descriptor(scenario, rng, rng.choice(("bc_rt", "rt_bc")), rt, bus, words=4)
+        descriptor.policy = policy
+        descriptor.forced_bus = forced
+        scenario.add(index, descriptor)
+        dut._log.info(f"descriptor {index}: {name}")
+        order.append(index)
+    await run(scenario, order)
+
+
+@cocotb.test()
+async def noise_on_failed_bus_leaves_retry_at_timeout_plus_gap(dut):
+    """A burst with no sync on the failed bus, running across D + GAP, does not move the retry on the other bus."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench, scenario = await setup(dut, "noise_on_failed_bus_leaves_retry_at_timeout_plus_gap", gap=300)
+    scenario.settings.policies[1] = Policy(1, True, no_response=True)
+    order = []
+    for index in range(1, 7):
+        bus = index & 1
+        scenario.behave(index, Behaviour(Reply(response_time=400), per_bus={bus: MUTE}))
+        descriptor = make_descriptor(scenario, rng, "bc_rt", index, bus, words=rng.randrange(1, 5))
+        descriptor.policy = 1
+        scenario.add(index, descriptor)
+        order.append(index)
+
+    async def noise(scenario):
+        settings = scenario.settings
+        for index in order:
+            descriptor = scenario.descriptors[index]
+            d = scenario.target(index) + 1280 * (descriptor.sent() - 1) + 1248 + settings.timeout
+            lead = 150 + 40 * index
+            bench.noise(descriptor.preferred_bus, d + settings.gap - lead, lead + 600)
+
+    scenario = await run(scenario, order, check=False, during=noise)
+    deviations = retry_deviations(scenario)
+    dut._log.info(f"retry start deviation with noise: worst {max(deviations, default=None)} clocks"
+                  f" over {len(deviations)} retries")
+    scenario.checker.expect(len(deviations) == len(order), f"{len(deviations)} retries measured")
+    scenario.checker.check()
+
+
+@cocotb.test()
+async def late_response_onsets_swept_around_retry_start(dut):
+    """Late responses whose first edge reaches the pins from 12 clocks before to 12 after D + GAP."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench, scenario = await setup(dut, "late_response_onsets_swept_around_retry_start", gap=200, timeout=600,
+                                  resp_min=0, resp_max=4095)
+    scenario.settings.policies[1] = Policy(1, True, no_response=True)
+    order = []
+    for index, shift in enumerate((-12, -8, -6, -5, -4, -3, -2, 0, 2, 6, 12), start=1):
+        bus = index & 1
+        late = Reply(response_time=600 + 200 + 96 + shift)
+        scenario.behave(index, Behaviour(Reply(response_time=400), sequence=[late]))
+        descriptor = make_descriptor(scenario, rng, "bc_rt", index, bus, words=2)
+        descriptor.policy = 1
+        scenario.add(index, descriptor)
+        order.append(index)
+    await run(scenario, order)
+
+
+@cocotb.test()
+async def status_sync_on_the_timeout_cycle(dut):
+    """A status whose mid-sync is one clock before, on and one clock after D."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench, scenario = await setup(dut, "status_sync_on_the_timeout_cycle", timeout=700, resp_min=0, resp_max=4095)
+    order = []
+    for index, response in enumerate((699, 700, 701, 700, 701, 699), start=1):
+        scenario.behave(index, Behaviour(Reply(response_time=response)))
+        scenario.add(index, make_descriptor(scenario, rng, ("bc_rt", "rt_bc")[index & 1], index, index & 1, words=3))
+        order.append(index)
+    await run(scenario, order)
