@@ -268,7 +268,8 @@ module ep_health
     end
   end
 
-  // host request order and the cycle after an acknowledge
+  // host request order; the host drops its request in the cycle after the acknowledge, so that
+  // cycle is not taken as a new request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       host_older_q <= 1'b0;

@@ -205,6 +205,8 @@ module ep_retry
   assign fault = (result_q.outcome == OUT_NO_RESPONSE) || (result_q.outcome == OUT_TX_FAULT) ||
       (result_q.outcome == OUT_FORMAT);
   assign good = result_q.outcome == OUT_OK;
+  // the result waits only while the previous attempt's health events or log entry are still
+  // queued, which takes a health table or log stalled for a whole attempt
   assign result_ready = !(|health_pending_q) && !(retry_due && event_valid_q);
 
   // handshakes

@@ -35,7 +35,6 @@ module ep_retry_decode
       (command2.subaddress == ModeSubaddressHigh);
   assign broadcast1 = command1.rt == rt_addr_t'(BroadcastRt);
 
-  // a word count of 0 means 32
   assign count = (command1.count == '0) ? 6'(MaxDataWords) : {1'b0, command1.count};
 
   // transfer type and command checks
