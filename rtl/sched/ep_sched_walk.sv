@@ -320,8 +320,30 @@ module ep_sched_walk
   logic unused;
   assign unused = ^{table_entry.reserved_high, table_entry.reserved_mid, table_entry.reserved_low};
 
-  `EP_ASSERT(ReqHeldUntilGrant_A, ram_req_o.req && !ram_rsp_i.gnt |=> ram_req_o.req && $stable
-                                  (ram_req_o.addr))
+  // entries captured from the list being walked, for the checks only
+`ifndef SYNTHESIS
+  logic [ListLengthW-1:0] list_count_q;
+  logic [ListLengthW-1:0] captured_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_count_q <= '0;
+      captured_q   <= '0;
+    end else if (walk_delivered && (walk_state_q == WALK_TABLE)) begin
+      list_count_q <= table_entry.count;
+      captured_q   <= '0;
+    end else if (walk_delivered && (walk_state_q == WALK_DESC)) begin
+      captured_q <= captured_q + ListLengthW'(1);
+    end
+  end
+
+  `EP_ASSERT(
+      ListWalkedWhole_A,
+      (walk_state_d == WALK_END) && (walk_state_q != WALK_END) |=> (captured_q == list_count_q))
+`endif
+
+  `EP_ASSERT(ReqHeldUntilGrant_A, ram_req_o.req && !ram_rsp_i.gnt |=> ram_req_o.req)
+  `EP_ASSERT(AddrHeldUntilGrant_A, ram_req_o.req && !ram_rsp_i.gnt |=> $stable(read_addr_q))
   `EP_ASSERT(ReadOnly_A, !ram_req_o.write)
   `EP_ASSERT(NoStrayData_A, ram_rsp_i.rvalid |-> (fetch_q == FETCH_WAIT))
   `EP_ASSERT(SlotNotOverwritten_A, walk_delivered && (walk_state_q == WALK_DESC) |-> slot_free)
