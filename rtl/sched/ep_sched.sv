@@ -257,7 +257,8 @@ module ep_sched
     end
   end
 
-  // the next fixed start is far enough off to wait for an aperiodic head
+  // a scheduled offer waits while the aperiodic head is still captured and
+  // checked, so that a head that fits is not shut out until that message ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_far_q <= 1'b0;
@@ -398,7 +399,7 @@ module ep_sched
     end
   end
 
-  // frame overrun: an entry of the ending frame left unstarted, or a message still running
+  // overrun of the ending frame
   always_comb begin
     overrun = retry_busy_i && (started_q || started_i);
     if (offer_valid_q && !offer_aperiodic_q && (offer_q.kind == OFFER_RUN) &&
@@ -426,7 +427,7 @@ module ep_sched
     event_valid_d = event_valid_q;
     event_d = event_q;
 
-    // hand the oldest kind on once the port is free
+    // next event once the port is free
     if (!event_valid_q || event_ready_i) begin
       event_valid_d = 1'b1;
       if (overrun_valid_q) begin

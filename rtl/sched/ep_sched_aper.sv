@@ -211,7 +211,7 @@ module ep_sched_aper
     end
   end
 
-  // fit check: earliest start plus span against the next fixed start
+  // earliest start plus span against the limit
   assign head_active = head_state_q inside {HEAD_READY, HEAD_OFFERED, HEAD_FLIGHT};
   assign lead = (gap_left_i > GapW'(FitLeadMin)) ? gap_left_i : GapW'(FitLeadMin);
 
@@ -255,7 +255,7 @@ module ep_sched_aper
   assign head_flushed_o = flushed_q[head_ptr_q];
   assign head_fits_o = fits_q;
 
-  // a head still being captured or checked holds back a scheduled offer
+  // head still being captured or checked
   assign head_pending_o = aper_enable_i && running_i && (count_q != '0) &&
       ((head_state_q inside {HEAD_EMPTY, HEAD_FETCH, HEAD_SPAN}) ||
        ((head_state_q == HEAD_READY) && (settle_q != 2'd2)));
