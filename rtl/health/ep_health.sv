@@ -70,7 +70,6 @@ module ep_health
   logic log_valid_q;
   event_t log_q;
   logic host_older_q;
-  logic ack_block_q;
 
   // arbitration in arrival order, an event wins a tie
   logic host_pending;
@@ -78,7 +77,9 @@ module ep_health
   logic take_host;
   logic finish_ready;
 
-  assign host_pending = host_req_i && !ack_block_q;
+  // a request in service stays asserted until its acknowledge and must not age against events
+  assign host_pending = host_req_i && ((state_q == H_IDLE) || (state_q == H_CLEAR) ||
+                                       (op_q == OP_EVENT));
   assign take_event = (state_q == H_IDLE) && event_valid_i && !(host_pending && host_older_q);
   assign take_host = (state_q == H_IDLE) && host_pending && !take_event;
   assign finish_ready = !(change_q && log_valid_q);
@@ -268,15 +269,12 @@ module ep_health
     end
   end
 
-  // host request order; the host drops its request in the cycle after the acknowledge, so that
-  // cycle is not taken as a new request
+  // host request order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       host_older_q <= 1'b0;
-      ack_block_q  <= 1'b0;
     end else begin
       host_older_q <= host_pending && !take_host && (host_older_q || !event_valid_i || take_event);
-      ack_block_q  <= host_ack_o;
     end
   end
 
