@@ -414,7 +414,8 @@ module ep_retry
   assign health_rt1 = '{rt: rt1, bus: bus_q, good: good};
   assign health_rt2 = '{rt: rt2, bus: bus_q, good: good};
   assign health_rt1_due = rt1_used_q && (good || (fault && !(rt2_used_q && result_q.fault_second)));
-  assign health_rt2_due = rt2_used_q && (good || (fault && result_q.fault_second));
+  // a broadcast gives no health event, not even for the rt-rt transmitter
+  assign health_rt2_due = rt2_used_q && !broadcast_q && (good || (fault && result_q.fault_second));
 
   // a good transfer is a completed attempt, so the per-terminal good flags are not needed
   logic unused_good_flags;
