@@ -212,7 +212,9 @@ swap-applied takes the toggle's value, which tells the host that the new
 buffer is in use. The block reads ``swap_toggle`` from its own copy, which
 every host write of the configuration row (direct or by commit) updates, so
 it always acts on the host's latest toggle, never on a value captured
-earlier. Reset clears both state bits and the copy of every descriptor, so
+earlier. Skipped messages, immediate failures and descriptor errors leave the
+ping-pong state unchanged. Reset clears both state bits and the copy of
+every descriptor, so
 the host must rewrite the configuration rows of ping-pong descriptors after a
 reset.
 

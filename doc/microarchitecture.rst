@@ -91,9 +91,11 @@ Scheduler to retry engine
 * ``withdraw`` is a one-cycle pulse asking to withdraw the accepted message.
   ``withdraw_requeue`` qualifies it: the message returns to the scheduler
   with no end report (an aperiodic message that no longer fits). Otherwise it
-  ends as skipped. After a withdraw exactly one of two things follows:
-  ``started`` (in the same or a later cycle, the start won) or ``withdrawn``.
-  A withdraw that meets ``started`` in the same cycle is ignored.
+  ends as skipped. After a withdraw exactly one of three things follows:
+  ``started`` (in the same or a later cycle, the start won), ``withdrawn``,
+  or ``busy`` falling with neither (the message had already ended at once,
+  as a skip, an immediate failure or a descriptor error). A withdraw that
+  meets ``started`` in the same cycle is ignored.
 
 Retry engine to sequencer
 -------------------------
@@ -114,6 +116,12 @@ Retry engine to sequencer
 
 The sequencer decides that no response came at ``D + DecConfirmDelay``, when
 any sync with ``S <= D`` has been confirmed by the decoder.
+
+In ``attempt_result_t``, ``fault_second`` charges a fault to the RT of
+``command2`` (the RT-RT transmitter) instead of the RT of ``command1``.
+``first_good`` and ``second_good`` say that the window of that RT passed,
+even when a later window failed. The retry engine gives good health events
+only for a completed attempt, so it reads the outcome and ``fault_second``.
 
 Encoder
 -------
