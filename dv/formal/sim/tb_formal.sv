@@ -1,0 +1,50 @@
+`timescale 1ns / 1ps
+
+module tb_formal;
+
+  logic clk;
+  logic rst_n;
+  logic [63:0] cycle;
+  int unsigned reset_left;
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    cycle = '0;
+    reset_left = 8;
+  end
+
+  always begin
+    #7.813 clk = 1'b1;
+    #7.812 clk = 1'b0;
+  end
+
+  // power-up reset, then a short reset now and then in mid-traffic
+  always @(posedge clk) begin
+    cycle <= cycle + 1'b1;
+    if (reset_left != 0) begin
+      reset_left <= reset_left - 1;
+      rst_n <= 1'b0;
+    end else if ($urandom_range(49_999) == 0) begin
+      reset_left <= $urandom_range(6, 1);
+      rst_n <= 1'b0;
+    end else begin
+      rst_n <= 1'b1;
+    end
+  end
+
+  logic [31:0] enc_starts;
+  logic [31:0] enc_trips;
+  logic [31:0] enc_aborts;
+  logic [31:0] enc_held;
+
+  ep_enc_bench u_enc_bench (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .starts_o(enc_starts),
+      .trips_o (enc_trips),
+      .aborts_o(enc_aborts),
+      .held_o  (enc_held)
+  );
+
+endmodule

@@ -1,0 +1,21 @@
+import cocotb
+from cocotb.triggers import Timer
+
+CLOCK_NS = 15.625
+CYCLES = 400_000
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random traffic under the concurrent assertions; every case must be reached."""
+    await Timer(CYCLES * CLOCK_NS, unit="ns")
+    reached = {
+        "encoder starts": dut.enc_starts.value.to_unsigned(),
+        "encoder fail-safe trips": dut.enc_trips.value.to_unsigned(),
+        "encoder aborts": dut.enc_aborts.value.to_unsigned(),
+        "encoder starts right after a hold": dut.enc_held.value.to_unsigned(),
+    }
+    for name, count in reached.items():
+        dut._log.info("%s: %d", name, count)
+    missing = [name for name, count in reached.items() if count == 0]
+    assert not missing, f"not reached: {', '.join(missing)}"
