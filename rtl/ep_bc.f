@@ -22,5 +22,13 @@ sched/ep_sched_span.sv
 sched/ep_sched_walk.sv
 sched/ep_sched_aper.sv
 sched/ep_sched.sv
+host/ep_host_first.sv
+host/ep_host_axi.sv
+host/ep_host_regs.sv
+host/ep_host_ramport.sv
+host/ep_host_arb.sv
+host/ep_host_pingpong.sv
+host/ep_host_end.sv
+host/ep_host_log.sv
 host/ep_host.sv
 top/ep_bc.sv

@@ -41,6 +41,7 @@ package ep_pkg;
   localparam int unsigned EndCountW = 8;
   localparam int unsigned LogSizeW = 4;
   localparam int unsigned LogIndexW = 10;
+  localparam int unsigned LogOverflowW = 16;
   localparam int unsigned CounterW = 32;
 
   // limits

@@ -1,0 +1,21 @@
+module ep_host_first #(
+    parameter int unsigned Width  = 5,
+    parameter int unsigned IndexW = 3
+) (
+    input  logic [ Width-1:0] request_i,
+    output logic              any_o,
+    output logic [IndexW-1:0] index_o
+);
+
+  always_comb begin
+    any_o   = 1'b0;
+    index_o = '0;
+    for (int i = Width - 1; i >= 0; i--) begin
+      if (request_i[i]) begin
+        any_o   = 1'b1;
+        index_o = IndexW'(i);
+      end
+    end
+  end
+
+endmodule
