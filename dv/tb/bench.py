@@ -128,11 +128,18 @@ class Bench:
         raise AssertionError("the buses never went quiet")
 
 
-async def run_log_reader(bench, reader, period=20000):
-    while True:
-        await bench.sleep(period)
-        await reader.drain()
+async def run_log_reader(bench, reader, period=20000, step=1000):
+    """Drain the log every `period` clocks until reader.running is cleared;
+    a drain is never cut in the middle of an AXI transfer."""
+    waited = 0
+    while reader.running:
+        await bench.sleep(step)
+        waited += step
+        if waited >= period:
+            waited = 0
+            await reader.drain()
 
 
 def start_log_reader(bench, reader, period=20000):
+    reader.running = True
     return cocotb.start_soon(run_log_reader(bench, reader, period))

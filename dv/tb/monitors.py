@@ -41,6 +41,7 @@ class LogReader:
         self.read_index = 0
         self.entries = []
         self.lock = Lock()
+        self.running = False
 
     async def drain(self):
         async with self.lock:

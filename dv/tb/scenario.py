@@ -167,7 +167,8 @@ class Scenario:
         return found[occurrence]
 
     async def collect(self):
-        self.reader.cancel()
+        self.log.running = False
+        await self.reader
         await self.log.drain()
         for index in self.descriptors:
             self.last_rows[index] = await self.host.read_result(index)
@@ -257,9 +258,12 @@ class Scenario:
         rts = self.bench.rts
         last = {}
         for message in self.model.messages:
-            if message.outcome == 0 and message.descriptor.kind in RECEIVES:
-                last[(message.index, message.buffer)] = message
-        for (index, row), message in last.items():
+            if message.descriptor.kind in RECEIVES and message.attempts and message.buffer is not None:
+                last[message.buffer] = message
+        for row, message in last.items():
+            index = message.index
+            if message.outcome != 0:
+                continue
             desc = message.descriptor
             attempt = message.attempts[-1]
             sender = desc.second.rt if desc.rt_rt else desc.first.rt

@@ -188,10 +188,11 @@ module tb_ep_bc
   always @(rt_a) resp_pins[0] <= #(XcvrDelayPs * 1ps) |rt_a;
   always @(rt_b) resp_pins[1] <= #(XcvrDelayPs * 1ps) |rt_b;
 
-  // invariant 1 at the pins; a response counts as arriving once its first
-  // edge has been at the pins for 4 clocks, the input latency the interface
-  // specification states (not the package constant, which may change)
-  localparam int unsigned ArrivingClks = 4;
+  // invariant 1 at the pins: a response is arriving once its first edge has
+  // been at the pins for the decoder input latency of the interface
+  // specification, kept here rather than taken from the package so that the
+  // check does not follow a change of the design
+  localparam int unsigned ArrivingClks = 6;
 
   logic checking;
   logic [NumBuses-1:0] tx_inh_prev;

@@ -75,6 +75,8 @@ async def reset_in_mid_traffic(dut):
     buffer = scenario.descriptors[2].buffer0
     data_before = await bench.host.read_words(8 * buffer, 8)
     await scenario.begin(frames)
+    scenario.log.running = False
+    await scenario.reader
 
     # cut the third message in its data words
     target = scenario.target(3) + 1280 * 3 + rng.randrange(1280)
@@ -88,7 +90,6 @@ async def reset_in_mid_traffic(dut):
     await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
     bench.axi.idle()
-    scenario.reader.cancel()
     scenario.stopper.cancel()
     bench.sync_off()
     reset_ps = now_ps()

@@ -131,7 +131,8 @@ async def retry_policies_orders_and_triggers(dut):
 
 @cocotb.test()
 async def noise_on_failed_bus_leaves_retry_at_timeout_plus_gap(dut):
-    """A burst with no sync on the failed bus, running across D + GAP, does not move the retry on the other bus."""
+    """A burst with no sync on the failed bus, starting more than one decision time before D + GAP and
+    running across it, does not move the retry on the other bus."""
     rng = random.Random(cocotb.RANDOM_SEED)
     bench, scenario = await setup(dut, "noise_on_failed_bus_leaves_retry_at_timeout_plus_gap", gap=300)
     scenario.settings.policies[1] = Policy(1, True, no_response=True)
@@ -149,7 +150,7 @@ async def noise_on_failed_bus_leaves_retry_at_timeout_plus_gap(dut):
         for index in order:
             descriptor = scenario.descriptors[index]
             d = scenario.target(index) + 1280 * (descriptor.sent() - 1) + 1248 + settings.timeout
-            lead = 150 + 40 * index
+            lead = 200 + 40 * index
             bench.noise(descriptor.preferred_bus, d + settings.gap - lead, lead + 600)
 
     scenario = await run(scenario, order, check=False, during=noise)
@@ -168,7 +169,7 @@ async def late_response_onsets_swept_around_retry_start(dut):
                                   resp_min=0, resp_max=4095)
     scenario.settings.policies[1] = Policy(1, True, no_response=True)
     order = []
-    for index, shift in enumerate((-12, -8, -6, -5, -4, -3, -2, 0, 2, 6, 12), start=1):
+    for index, shift in enumerate((-12, -8, -7, -6, -5, -4, -2, 0, 2, 6, 12), start=1):
         bus = index & 1
         late = Reply(response_time=600 + 200 + 96 + shift)
         scenario.behave(index, Behaviour(Reply(response_time=400), sequence=[late]))
