@@ -375,6 +375,10 @@ module ep_host
   assign unused = ^{s_axi_awprot_i, s_axi_arprot_i, frame_i.tick, frame_i.frame, end_i.aperiodic,
                     op_addr[AxiAddrW-1:RamAddrW+3]};
 
+  for (genvar i = 0; i < NumRamPorts; i++) begin : g_port_check
+    `EP_ASSERT(RamReqHeld_A,
+               ram_req_i[i].req && !ram_rsp_o[i].gnt |=> ram_req_i[i].req && $stable(ram_req_i[i]))
+  end
   `EP_ASSERT(HostSlotExclusive_A, !(commit_req && window_req))
   `EP_ASSERT(ToggleExclusive_A, !(commit_toggle_write && window_toggle_write))
 

@@ -170,11 +170,6 @@ module ep_host_arb
   `EP_ASSERT_KNOWN(GrantsKnown_A, grants)
   `EP_COVER(HostMeetsBlock_C, host_req_i && block_any)
 
-  for (genvar i = 0; i < NumBlock; i++) begin : g_req_check
-    `EP_ASSERT(
-        BlockReqHeld_A,
-        block_req_i[i].req && !block_rsp_o[i].gnt |=> block_req_i[i].req && $stable(block_req_i[i]))
-  end
   `EP_ASSERT(HostReqHeld_A, host_req_i && !host_gnt_o |=> host_req_i && $stable
                             ({host_write_i, host_addr_i, host_wdata_i, host_bytes_i}))
 

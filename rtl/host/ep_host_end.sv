@@ -161,6 +161,7 @@ module ep_host_end
   `EP_ASSERT(EndKnown_A, end_valid_i |-> !$isunknown(end_i))
   `EP_ASSERT(EndAttempts_A, end_valid_i |-> end_i.attempts <= 4'd8)
   `EP_ASSERT(RvalidExpected_A, ram_rsp_i.rvalid |-> state_q == END_WAIT)
+  `EP_ASSERT(ReqHeld_A, ram_req_o.req && !ram_rsp_i.gnt |=> ram_req_o.req && $stable(ram_req_o))
   `EP_ASSERT(GntExpected_A, ram_rsp_i.gnt |-> ram_req_o.req)
   `EP_ASSERT(EventHeld_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
   `EP_COVER(EndWithLog_C, accept && log_needed)

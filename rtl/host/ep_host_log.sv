@@ -158,7 +158,7 @@ module ep_host_log
     if (!rst_ni) begin
       overflow_q <= '0;
     end else if (clear_overflow_i) begin
-      overflow_q <= '0;
+      overflow_q <= LogOverflowW'(drop);
     end else if (drop && (overflow_q != '1)) begin
       overflow_q <= overflow_q + 1'b1;
     end
@@ -208,6 +208,9 @@ module ep_host_log
   `EP_ASSERT(
       SizeInRange_A,
       cfg_i.size_log2 >= LogSizeW'(MinLogSizeLog2) && cfg_i.size_log2 <= LogSizeW'(MaxLogSizeLog2))
+  // a restart withdraws a pending row, which then goes to the new ring
+  `EP_ASSERT(ReqHeld_A, ram_req_o.req && !ram_rsp_i.gnt && !restart_i |=> ram_req_o.req && $stable
+                        (ram_req_o))
   `EP_ASSERT(RowsOnlyWithEntry_A, ram_req_o.req |-> !fifo_empty)
   `EP_ASSERT(ReadyOnePort_A, $onehot0(event_ready_o))
   `EP_COVER(Drop_C, drop)

@@ -345,7 +345,10 @@ module ep_host_regs
     if (!rst_ni) begin
       counter_q <= '0;
     end else if (clear_counters_o) begin
-      counter_q <= '0;
+      // an event in the clear cycle counts after the clear
+      for (int i = 0; i < NumCounters; i++) begin
+        counter_q[i] <= CounterW'(count_inc[i]);
+      end
     end else begin
       for (int i = 0; i < NumCounters; i++) begin
         if (count_inc[i] && (counter_q[i] != '1)) begin
