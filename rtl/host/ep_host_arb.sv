@@ -75,7 +75,14 @@ module ep_host_arb
   ram_data_t                sram_wmask;
   ram_data_t                sram_rdata;
 
-  assign block_sel = block_req_i[block_winner];
+  always_comb begin
+    block_sel = '0;
+    for (int i = 0; i < NumBlock; i++) begin
+      if (block_winner == OwnerW'(i)) begin
+        block_sel = block_req_i[i];
+      end
+    end
+  end
 
   logic unused_sel;
   assign unused_sel = block_sel.req;

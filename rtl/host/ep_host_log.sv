@@ -58,10 +58,33 @@ module ep_host_log
     end
   end
 
-  assign push       = source_any && !fifo_full;
-  assign push_event = event_i[source_sel];
-  assign late_o     = push && (push_event.code == EV_LATE_START);
-  assign overrun_o  = push && (push_event.code == EV_FRAME_OVERRUN);
+  assign push = source_any && !fifo_full;
+
+  always_comb begin
+    push_event = '0;
+    for (int i = 0; i < NumSources; i++) begin
+      if (source_sel == SourceW'(i)) begin
+        push_event = event_i[i];
+      end
+    end
+  end
+
+  // counter pulses a cycle after acceptance, to keep the source mux off the counter adders
+  logic late_q;
+  logic overrun_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q    <= 1'b0;
+      overrun_q <= 1'b0;
+    end else begin
+      late_q    <= push && (push_event.code == EV_LATE_START);
+      overrun_q <= push && (push_event.code == EV_FRAME_OVERRUN);
+    end
+  end
+
+  assign late_o    = late_q;
+  assign overrun_o = overrun_q;
 
   // event fifo
   chip_time_t            tag_q   [Depth];

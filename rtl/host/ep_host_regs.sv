@@ -64,7 +64,7 @@ module ep_host_regs
   localparam int unsigned LogBaseLsb = 4;
   localparam int unsigned PolicyAlternateBit = 4;
   localparam int unsigned PolicyTriggerLsb = 8;
-  localparam int unsigned MaxMinorCount = 64;
+  localparam int unsigned MaxMinorCount = 2 ** MinorIndexW;
 
   // counter order follows the register offsets
   localparam int unsigned CntCompleted = 0;
@@ -93,7 +93,7 @@ module ep_host_regs
   logic                                           is_counter;
   logic          [  OffsetBits-1:0]               counter_sel;
   logic                                           is_snapshot;
-  logic          [  OffsetBits-1:0]               snapshot_sel;
+  logic          [             1:0]               snapshot_sel;
   logic                                           mapped;
   logic                                           read_only;
   logic          [    AxiDataW-1:0]               read_value;
@@ -110,7 +110,7 @@ module ep_host_regs
   assign is_counter = (offset >= RegCntCompleted) && (offset <= RegCntOverrun);
   assign counter_sel = (offset - RegCntCompleted) >> 2;
   assign is_snapshot = (offset >= RegHealthSnap0) && (offset <= RegHealthSnap3);
-  assign snapshot_sel = (offset - RegHealthSnap0) >> 2;
+  assign snapshot_sel = offset[3:2] - RegHealthSnap0[3:2];
 
   always_comb begin
     unique case (offset)
@@ -177,11 +177,16 @@ module ep_host_regs
       default: begin
         mapped = is_policy || is_counter || is_snapshot;
         if (is_policy) begin
-          read_value[RetryCountW-1:0]     = policies_q[policy_sel].retries;
-          read_value[PolicyAlternateBit]  = policies_q[policy_sel].alternate_first;
-          read_value[PolicyTriggerLsb+:4] = policies_q[policy_sel].triggers;
+          read_value[RetryCountW-1:0] = policies_q[policy_sel].retries;
+          read_value[PolicyAlternateBit] = policies_q[policy_sel].alternate_first;
+          read_value[PolicyTriggerLsb+:$bits(policies_q[0].triggers)] =
+              policies_q[policy_sel].triggers;
         end else if (is_counter) begin
-          read_value = counter_q[counter_sel];
+          for (int i = 0; i < NumCounters; i++) begin
+            if (counter_sel == OffsetBits'(i)) begin
+              read_value = counter_q[i];
+            end
+          end
         end else if (is_snapshot) begin
           read_value = health_snapshot_i[snapshot_sel];
         end
@@ -323,9 +328,11 @@ module ep_host_regs
         end
         default: begin
           if (is_policy) begin
-            policies_q[policy_sel].retries         <= op_wdata_i[RetryCountW-1:0];
+            policies_q[policy_sel].retries <= op_wdata_i[RetryCountW-1:0];
             policies_q[policy_sel].alternate_first <= op_wdata_i[PolicyAlternateBit];
-            policies_q[policy_sel].triggers        <= op_wdata_i[PolicyTriggerLsb+:4];
+            policies_q[policy_sel].triggers <= op_wdata_i[PolicyTriggerLsb+:$bits(
+                policies_q[0].triggers
+            )];
           end
         end
       endcase
