@@ -30,13 +30,13 @@ module ep_host_arb
   end
 
   // block class, lowest index first
-  logic                block_any;
-  logic [  OwnerW-1:0] block_winner;
-  logic                grant_host;
-  logic                grant_block;
-  logic                host_turn_q;
-
-  logic [NumBlock-1:0] block_wants;
+  logic                    block_any;
+  logic     [  OwnerW-1:0] block_winner;
+  logic                    grant_host;
+  logic                    grant_block;
+  logic                    host_turn_q;
+  logic     [NumBlock-1:0] block_wants;
+  ram_req_t                block_sel;
 
   always_comb begin
     for (int i = 0; i < NumBlock; i++) begin
@@ -45,12 +45,15 @@ module ep_host_arb
   end
 
   ep_host_first #(
-      .Width (NumBlock),
-      .IndexW(OwnerW)
+      .Width    (NumBlock),
+      .IndexW   (OwnerW),
+      .payload_t(ram_req_t)
   ) u_first (
       .request_i(block_wants),
+      .payload_i(block_req_i),
       .any_o    (block_any),
-      .index_o  (block_winner)
+      .index_o  (block_winner),
+      .payload_o(block_sel)
   );
 
   // host and block class take turns when both wait
@@ -66,7 +69,6 @@ module ep_host_arb
   end
 
   // sram port
-  ram_req_t                 block_sel;
   logic                     sram_req;
   logic                     sram_write;
   ram_addr_t                sram_addr;
@@ -75,16 +77,7 @@ module ep_host_arb
   ram_data_t                sram_wmask;
   ram_data_t                sram_rdata;
 
-  always_comb begin
-    block_sel = '0;
-    for (int i = 0; i < NumBlock; i++) begin
-      if (block_winner == OwnerW'(i)) begin
-        block_sel = block_req_i[i];
-      end
-    end
-  end
-
-  logic unused_sel;
+  logic                     unused_sel;
   assign unused_sel = block_sel.req;
 
   always_comb begin

@@ -44,12 +44,15 @@ module ep_host_log
   event_t               push_event;
 
   ep_host_first #(
-      .Width (NumSources),
-      .IndexW(SourceW)
+      .Width    (NumSources),
+      .IndexW   (SourceW),
+      .payload_t(event_t)
   ) u_first (
       .request_i(event_valid_i),
+      .payload_i(event_i),
       .any_o    (source_any),
-      .index_o  (source_sel)
+      .index_o  (source_sel),
+      .payload_o(push_event)
   );
 
   always_comb begin
@@ -59,15 +62,6 @@ module ep_host_log
   end
 
   assign push = source_any && !fifo_full;
-
-  always_comb begin
-    push_event = '0;
-    for (int i = 0; i < NumSources; i++) begin
-      if (source_sel == SourceW'(i)) begin
-        push_event = event_i[i];
-      end
-    end
-  end
 
   // counter pulses a cycle after acceptance, to keep the source mux off the counter adders
   logic late_q;
