@@ -44,6 +44,7 @@ module ep_sched
   logic running;
   epoch_t epoch;
   epoch_t first_epoch;
+  logic first_valid;
   logic [MinorIndexW-1:0] minor;
   offset_t minor_period;
 
@@ -169,6 +170,7 @@ module ep_sched
       .running_o     (running),
       .epoch_o       (epoch),
       .first_epoch_o (first_epoch),
+      .first_valid_o (first_valid),
       .minor_o       (minor),
       .minor_period_o(minor_period)
   );
@@ -178,6 +180,7 @@ module ep_sched
       .rst_ni        (rst_ni),
       .epoch_i       (epoch),
       .first_epoch_i (first_epoch),
+      .first_valid_i (first_valid),
       .running_i     (running),
       .enable_i      (cfg_i.enable),
       .minor_i       (minor),

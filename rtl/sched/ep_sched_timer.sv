@@ -14,6 +14,7 @@ module ep_sched_timer
     output logic                         running_o,
     output epoch_t                       epoch_o,
     output epoch_t                       first_epoch_o,
+    output logic                         first_valid_o,
     output logic       [MinorIndexW-1:0] minor_o,
     output offset_t                      minor_period_o
 );
@@ -29,6 +30,8 @@ chip_time_t start_before_q;
   epoch_t epoch_d;
   epoch_t first_epoch_q;
   epoch_t first_epoch_d;
+  logic [RunAgeW-1:0] run_age_q;
+  logic [RunAgeW-1:0] run_age_d;
   offset_t now_q;
   offset_t now_d;
   logic [MinorIndexW-1:0] minor_q;
@@ -61,10 +64,12 @@ chip_time_t start_before_q;
     minor_d = minor_q;
     minor_period_d = running_q ? minor_period_q : cfg_i.minor_period;
     first_epoch_d = running_q ? first_epoch_q : epoch_q + EpochW'(1);
+    run_age_d = run_age_q;
 
     if (tick) begin
       epoch_d = epoch_q + EpochW'(1);
       now_d = '0;
+      run_age_d = !running_q ? '0 : (run_age_q == '1) ? run_age_q : run_age_q + RunAgeW'(1);
       minor_period_d = cfg_i.minor_period;
       if (walk_ahead_i) begin
         minor_d = walk_minor_i;
@@ -81,6 +86,7 @@ chip_time_t start_before_q;
       running_q <= 1'b0;
       epoch_q <= '0;
       first_epoch_q <= EpochW'(1);
+      run_age_q <= '0;
       now_q <= '0;
       minor_q <= '0;
       minor_period_q <= '0;
@@ -88,6 +94,7 @@ chip_time_t start_before_q;
       running_q <= running_d;
       epoch_q <= epoch_d;
       first_epoch_q <= first_epoch_d;
+      run_age_q <= run_age_d;
       now_q <= now_d;
       minor_q <= minor_d;
       minor_period_q <= minor_period_d;
@@ -99,6 +106,9 @@ chip_time_t start_before_q;
   assign running_o = running_q;
   assign epoch_o = epoch_q;
   assign first_epoch_o = running_q ? first_epoch_q : epoch_q + EpochW'(1);
+
+  // the first frame's epoch is forgotten before the epoch count wraps onto it
+  assign first_valid_o = !running_q || (run_age_q != '1);
   assign minor_o = minor_q;
   assign minor_period_o = minor_period_q;
 

@@ -6,6 +6,7 @@ module ep_sched_walk
     input  logic                            rst_ni,
     input  epoch_t                          epoch_i,
     input  epoch_t                          first_epoch_i,
+    input  logic                            first_valid_i,
     input  logic                            running_i,
     input  logic                            enable_i,
     input  logic          [MinorIndexW-1:0] minor_i,
@@ -151,7 +152,7 @@ module ep_sched_walk
         if (enable_i) begin
           walk_state_d = WALK_TABLE;
           walk_epoch_d = epoch_i + EpochW'(1);
-          walk_minor_d = (epoch_i + EpochW'(1) == first_epoch_i) ? '0 :
+          walk_minor_d = first_valid_i && (epoch_i + EpochW'(1) == first_epoch_i) ? '0 :
               next_minor(minor_i, minor_count_i);
         end
       end
@@ -196,7 +197,7 @@ module ep_sched_walk
           if (cross_allowed) begin
             walk_state_d = WALK_TABLE;
             walk_epoch_d = cross_epoch;
-            walk_minor_d = (cross_epoch == first_epoch_i) ? '0 :
+            walk_minor_d = first_valid_i && (cross_epoch == first_epoch_i) ? '0 :
                 next_minor(walk_minor_q, minor_count_i);
           end else begin
             walk_state_d = WALK_IDLE;
