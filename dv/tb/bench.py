@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
-from bus import PERIOD_PS, LineMonitor, TimeBase, noise_burst
+from bus import PERIOD_PS, LineMonitor, TimeBase, noise_burst, now_ps
 from regs import REGS
 from rt import RtSet
 
@@ -117,14 +117,13 @@ class Bench:
 
     async def quiet(self, clocks=4000, limit=2_000_000):
         """Wait until neither bus line has changed for `clocks`."""
-        waited = 0
-        while waited < limit:
-            before = sum(len(m.transmissions) for m in self.lines) + sum(m.start_ps is not None for m in self.lines)
-            await self.sleep(clocks)
-            waited += clocks
-            after = sum(len(m.transmissions) for m in self.lines) + sum(m.start_ps is not None for m in self.lines)
-            if before == after and all(m.start_ps is None for m in self.lines):
+        begin = now_ps()
+        while now_ps() - begin < limit * PERIOD_PS:
+            last = max(m.last_ps for m in self.lines)
+            idle = (now_ps() - last) // PERIOD_PS
+            if idle >= clocks and all(m.start_ps is None for m in self.lines):
                 return
+            await self.sleep(max(1, clocks - idle))
         raise AssertionError("the buses never went quiet")
 
 

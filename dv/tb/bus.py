@@ -203,6 +203,7 @@ class LineMonitor:
         self.edges = []
         self.start_ps = None
         self.task = None
+        self.last_ps = 0
 
     def sample(self):
         raw = self.signal.value
@@ -231,6 +232,7 @@ class LineMonitor:
             new = self.sample()
             if new == level:
                 continue
+            self.last_ps = t
             level = new
             if self.start_ps is None:
                 if new == IDLE:
