@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
-from bus import PERIOD_PS, LineMonitor, TimeBase, noise_burst, now_ps
+from bus import PERIOD_PS, LineMonitor, TimeBase, glitch, noise_burst, now_ps
 from regs import REGS
 from rt import RtSet
 
@@ -91,6 +91,11 @@ class Bench:
         start_ps = self.timebase.ps(pin_cycle) + PERIOD_PS // 2 - self.xcvr_delay_ps
         timed = noise_burst(start_ps, clocks, self.random, gaps=gaps)
         return cocotb.start_soon(self.rts.junk[bus].play(timed))
+
+    def glitch(self, bus, pin_cycle, clocks=2, level=1):
+        """A pulse of `clocks` on an idle line, reaching the pins in pin_cycle."""
+        start_ps = self.timebase.ps(pin_cycle) + PERIOD_PS // 2 - self.xcvr_delay_ps
+        return cocotb.start_soon(self.rts.junk[bus].play(glitch(start_ps, clocks, level)))
 
     def sync_off(self):
         self.dut.sync_enable.value = 0

@@ -147,3 +147,29 @@ async def ping_pong_and_tagged_buffers(dut):
                                     ping_pong=True))
     scenario.add(5, make_descriptor(scenario, rng, "mode_rt_data", 9, 0, tag_words=True))
     await run(scenario, [1, 2, 3, 4, 1, 2, 5, 4, 1])
+
+
+@cocotb.test()
+async def jittered_replies_and_short_glitches(dut):
+    """RT replies with +-120 ns zero-crossing jitter, and 1 to 3 clock glitches on both buses
+    in the response windows and between messages."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench, scenario = await setup(dut, "jittered_replies_and_short_glitches")
+    for rt in range(1, 31):
+        scenario.behave(rt, Behaviour(Reply(response_time=rng.randrange(300, 700), jitter_ps=120_000)))
+    order = []
+    for index in range(1, 13):
+        kind = ("rt_bc", "bc_rt", "rt_rt", "mode_rt_data")[index % 4]
+        scenario.add(index, make_descriptor(scenario, rng, kind, index, index & 1, words=rng.randrange(1, 33),
+                                            sender=index + 12))
+        order.append(index)
+
+    async def glitches(scenario):
+        for index in order:
+            descriptor = scenario.descriptors[index]
+            p = scenario.target(index) + 1280 * (descriptor.sent() - 1) + 1248
+            bench.glitch(descriptor.preferred_bus, p + 120, rng.randrange(1, 4))
+            bench.glitch(1 - descriptor.preferred_bus, p + 150, rng.randrange(1, 4), level=-1)
+            bench.glitch(descriptor.preferred_bus, scenario.target(index) - 1500, rng.randrange(1, 4))
+
+    await run(scenario, order, during=glitches)
