@@ -47,4 +47,20 @@ module tb_formal;
       .held_o  (enc_held)
   );
 
+  logic [31:0] aper_pushes;
+  logic [31:0] aper_full;
+  logic [31:0] aper_skips;
+  logic [31:0] aper_returns;
+  logic [31:0] aper_wraps;
+
+  ep_aper_bench u_aper_bench (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .pushes_o (aper_pushes),
+      .full_o   (aper_full),
+      .skips_o  (aper_skips),
+      .returns_o(aper_returns),
+      .wraps_o  (aper_wraps)
+  );
+
 endmodule

@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL -I. ep_pkg.sv ep_sched_pkg.sv ep_sched_span.sv ep_sched_aper.sv ep_aper_observer.sv ep_aper_formal.sv --top ep_aper_formal
+prep -top ep_aper_formal
+
+[files]
+../../rtl/pkg/ep_pkg.sv
+../../rtl/pkg/ep_assert.svh
+../../rtl/sched/ep_sched_pkg.sv
+../../rtl/sched/ep_sched_span.sv
+../../rtl/sched/ep_sched_aper.sv
+ep_aper_observer.sv
+ep_aper_formal.sv

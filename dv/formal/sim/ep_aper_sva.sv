@@ -1,0 +1,70 @@
+`include "ep_assert.svh"
+
+module ep_aper_sva
+  import ep_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         push_valid_i,
+    input logic                         push_ready_i,
+    input desc_index_t                  push_index_i,
+    input logic                         flush_i,
+    input logic        [AperCountW-1:0] count_i,
+    input desc_index_t                  head_index_i,
+    input offer_e                       head_kind_i,
+    input logic                         head_flushed_i,
+    input logic                         head_take_i,
+    input logic                         head_pop_i,
+    input logic                         flight_i
+);
+
+  logic push;
+  assign push = push_valid_i && push_ready_i;
+
+  // queue size
+  `EP_ASSERT(AperCountBound_A, count_i <= AperCountW'(AperDepth))
+  `EP_ASSERT(AperFullRefused_A, !push_ready_i |-> count_i == AperCountW'(AperDepth))
+  `EP_ASSERT(AperCountUp_A, push && !head_pop_i |=> count_i == $past(count_i) + 1'b1)
+  `EP_ASSERT(AperCountDown_A, head_pop_i && !push |=> count_i == $past(count_i) - 1'b1)
+  `EP_ASSERT(AperCountKept_A, push == head_pop_i |=> $stable(count_i))
+  `EP_ASSERT(AperNoPopEmpty_A, head_pop_i |-> count_i != '0)
+
+  // every accepted push leaves the head in push order with its own index
+  property entry_order_p;
+    desc_index_t index
+    ;
+    logic [AperCountW-1:0] ahead;
+    (push,
+    index = push_index_i
+    ,
+    ahead = count_i - AperCountW'(head_pop_i)
+    ) |=> (!(head_pop_i && (ahead == '0)),
+    ahead = ahead - AperCountW'(head_pop_i)
+    ) [* 0: $] ##1
+        (head_pop_i && (ahead == '0) && (head_index_i == index));
+  endproperty
+
+  // a flush after the push, while the entry was not accepted, marks it, and
+  // its offers are skips exactly while it is marked
+  property entry_flush_p;
+    logic [AperCountW-1:0] ahead
+    ;
+    logic flushed;
+    (push,
+    ahead = count_i - AperCountW'(head_pop_i)
+    ,
+    flushed = 1'b0
+    ) |=> (!(head_pop_i && (ahead == '0)) &&
+           ((ahead != '0) || ((head_flushed_i == flushed) &&
+                              (!head_take_i || ((head_kind_i == OFFER_SKIP) == flushed)))),
+    flushed = flushed || (flush_i && !((ahead == '0) && flight_i))
+    ,
+    ahead = ahead - AperCountW'(head_pop_i)
+    ) [* 0: $] ##1
+        (head_pop_i && (ahead == '0) && (head_flushed_i == flushed));
+  endproperty
+
+  `EP_ASSERT(AperEntryOrder_A, entry_order_p)
+  `EP_ASSERT(AperEntryFlush_A, entry_flush_p)
+
+endmodule
