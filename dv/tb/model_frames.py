@@ -1,0 +1,378 @@
+from dataclasses import dataclass
+
+from bus import SYNC_HALF, WORD
+from model import FIT_TIMEOUT, INPUT_LATENCY, NEVER_FITS, SKIPPED, Message, Model
+from regs import REGS
+
+# the fit check's least lead from the check to the start
+FIT_LEAD = 8
+
+# a start that no gap, target or hold decides comes within this many clocks
+# of the moment the block may take the message
+ARM_SLACK = 64
+
+
+@dataclass
+class Head:
+    index: int
+    pushed: int
+    captured: int = None
+    settings: object = None
+    ticks: int = 0
+    judged: bool = False
+
+
+class FrameModel(Model):
+    """The reference model with the frame scheduler around it: frames started
+    by ticks, the aperiodic queue with its fit check, flushes, an ENABLE clear
+    and register changes that apply from the next capture.
+
+    The engine takes one message at a time. Whenever it is free, a captured
+    aperiodic head runs if it fits before the next scheduled start, and the
+    next scheduled entry is taken otherwise.
+    """
+
+    def __init__(self, settings, descriptors, behaviours=None, end_counts=None, changes=(), **options):
+        super().__init__(settings, descriptors, behaviours, end_counts, **options)
+        self.first_end_counts = dict(self.end_counts)
+        self.register_settings = self.settings
+        self.changes = sorted(((time, new.effective()) for time, new in changes), key=lambda item: item[0])
+        self.queue = []
+        self.queue_events = []
+        self.free = 0
+        self.arm_slack = 0
+        self.gap_slack = 0
+        self.observed = None
+        self.observed_position = 0
+        self.withdrawn = []
+        self.unasked = []
+        self.frames_running = False
+
+    # register snapshots
+
+    def settings_at(self, time):
+        current = self.register_settings
+        for when, new in self.changes:
+            if when <= time:
+                current = new
+        return current
+
+    def descriptor_at(self, index, time):
+        """The configuration row a capture at `time` reads."""
+        return self.descriptors[index]
+
+    def duration(self, head):
+        descriptor = self.descriptor_at(head.index, head.captured)
+        settings = head.settings
+        return descriptor.duration(settings, settings.policies[descriptor.policy])
+
+    def run(self, message, earliest, hold=None):
+        """Run one message from the snapshot taken at its capture."""
+        registers = self.settings
+        self.settings = getattr(message, "snapshot", None) or registers
+        self.settle_unasked(earliest)
+        if hold is None:
+            hold = self.hold_at(max(earliest, self.release()))
+        try:
+            super().run(message, earliest, hold)
+        finally:
+            self.settings = registers
+        self.free = message.end
+        return message
+
+    def next_start(self, earliest, hold=None):
+        start, slack = super().next_start(earliest, hold)
+        slack += self.arm_slack if start == earliest else self.gap_slack
+        self.arm_slack = 0
+        self.gap_slack = 0
+        return start, slack
+
+    def anchor(self, starts):
+        """Start cycles seen at the pins, in order. An attempt whose seen start
+        lies inside its predicted window runs from that start, so that a
+        start the model leaves free does not move the ones after it."""
+        self.observed = list(starts)
+        self.observed_position = 0
+
+    def attempt(self, message, number, bus, start, slack):
+        if self.observed is not None and self.observed_position < len(self.observed):
+            seen = self.observed[self.observed_position]
+            self.observed_position += 1
+            if start <= seen <= start + slack:
+                record = super().attempt(message, number, bus, seen, 1)
+                record.window = (start, slack)
+                return record
+        return super().attempt(message, number, bus, start, slack)
+
+    # responses that no attempt asked for
+
+    def unasked_response(self, mid, word, bus, words=1):
+        """A valid response of `words` words with its first mid-sync at `mid`
+        while no attempt is open: logged as late, its end is a gap reference
+        and it holds a start while it arrives."""
+        onset = mid - SYNC_HALF
+        end = onset + WORD * words
+        self.unasked.append((onset, end))
+        self.log(REGS.EV_LATE_RESPONSE, 0, bus, 0, word | 1 << 16, mid, check_index=False, check_attempt=False)
+
+    def hold_at(self, start):
+        for onset, end in self.unasked:
+            if onset <= start - INPUT_LATENCY and end > start:
+                return onset, end
+        return None
+
+    def settle_unasked(self, time):
+        for onset, end in self.unasked:
+            if end <= time and (self.reference is None or end > self.reference):
+                self.reference = end
+                self.reference_slack = 0
+
+    # aperiodic queue
+
+    def push(self, time, index):
+        self.queue_events.append((time, "push", index))
+
+    def flush(self, time):
+        self.queue_events.append((time, "flush", None))
+
+    def deliver(self, until):
+        """Queue writes up to `until`, in order; a flush ends every entry
+        queued before it."""
+        self.queue_events.sort(key=lambda item: item[0])
+        while self.queue_events and self.queue_events[0][0] <= until:
+            time, kind, index = self.queue_events.pop(0)
+            if kind == "push":
+                self.queue.append(Head(index, time))
+            else:
+                for head in self.queue:
+                    self.skip(head.index, time, scheduled=False)
+                self.queue = []
+            self.capture_head(time)
+
+    def capture_head(self, time):
+        """The head is captured once it reaches the head; while frames run,
+        one that can never fit ends at once."""
+        while self.queue:
+            head = self.queue[0]
+            if head.captured is None:
+                head.captured = max(time, head.pushed)
+                head.settings = self.settings_at(head.captured)
+            if not self.frames_running or head.judged:
+                return
+            head.judged = True
+            if self.duration(head) + head.settings.gap > head.settings.minor_period:
+                self.queue.pop(0)
+                self.fail(head.index, NEVER_FITS, max(time, head.captured))
+                continue
+            return
+
+    def fail(self, index, outcome, cause):
+        message = Message(index, self.descriptors[index], False)
+        self.finish(message, outcome, cause)
+        return message
+
+    def fits(self, head, now, t0, limit):
+        settings = head.settings
+        earliest = now - t0 + max(self.release_for(settings) - now, FIT_LEAD)
+        return earliest + self.duration(head) + settings.gap <= limit
+
+    def release_for(self, settings):
+        if self.reference is None:
+            return 0
+        return self.reference + settings.gap
+
+    def run_head(self, now, t0=None, bound=None):
+        """Run the head from `now`. A head whose start a hold delays until it
+        no longer fits is withdrawn to the head of the queue with no end."""
+        head = self.queue[0]
+        settings = head.settings
+        self.settle_unasked(now)
+        start = max(now, self.release_for(settings))
+        hold = self.hold_at(start)
+        if hold is not None and t0 is not None:
+            held = hold[1] + settings.gap
+            if held - t0 + self.duration(head) + settings.gap > bound:
+                self.withdrawn.append((head.index, hold))
+                self.free = hold[0] + 1
+                return None
+        self.queue.pop(0)
+        message = Message(head.index, self.descriptor_at(head.index, head.captured), False)
+        message.snapshot = settings
+        message.accepted = now
+        self.arm_slack = ARM_SLACK
+        self.gap_slack = 0 if self.frames_running else FIT_LEAD
+        self.run(message, now, hold)
+        self.capture_head(self.free)
+        return message
+
+    def tick_heads(self, tick):
+        """A head that has not fitted for MINOR_COUNT ticks ends."""
+        if not self.queue or self.queue[0].captured is None or self.queue[0].captured >= tick:
+            return
+        head = self.queue[0]
+        head.ticks += 1
+        if head.ticks >= self.settings_at(tick).minor_count:
+            self.queue.pop(0)
+            self.fail(head.index, FIT_TIMEOUT, tick)
+            self.capture_head(tick)
+
+    # frames
+
+    def run_schedule(self, lists, ticks, frames=None, enable=0, stop=None, aperiodic=True, after=None):
+        """Scheduled operation from the first of `ticks` on, with the
+        aperiodic queue served when `aperiodic` is set. `stop` is the time
+        ENABLE is cleared; the queue then runs as soon as it can, up to
+        `after`."""
+        ticks = list(ticks)
+        count = len(ticks) if frames is None else frames
+        self.free = enable
+        self.walk_time = enable
+        self.frames_running = False
+        self.deliver(ticks[0] if ticks else enable)
+        self.frames_running = True
+        self.capture_head(ticks[0] if ticks else enable)
+        self.overran = False
+        self.last_scheduled = None
+        self.armed_ahead = False
+        self.minor_count = self.settings_at(ticks[0] if ticks else enable).minor_count
+        for frame in range(count):
+            t0 = ticks[frame]
+            if stop is not None and t0 > stop:
+                break
+            next_tick = ticks[frame + 1] if frame + 1 < len(ticks) else None
+            limit = next_tick
+            if stop is not None and (next_tick is None or stop < next_tick):
+                limit = stop
+            self.begin_frame(frame, t0)
+            self.run_frame(frame, t0, limit, lists, aperiodic, overrun=limit == next_tick)
+            if limit is not None and limit == stop:
+                break
+        if stop is not None:
+            self.frames_running = False
+            self.run_unscheduled(max(self.free, stop), after, aperiodic)
+        self.renumber()
+        return self.messages
+
+    def begin_frame(self, frame, t0):
+        self.deliver(t0)
+        if frame == 0:
+            return
+        self.tick_heads(t0)
+        last = self.last_scheduled
+        in_progress = last is not None and last.frame == frame - 1 and last.end >= t0
+        if self.overran or in_progress:
+            self.counters["overrun"] += 1
+            self.log(REGS.EV_FRAME_OVERRUN, 0, 0, 0, (frame - 1) % self.settings_at(t0).minor_count, t0,
+                     check_index=False, check_bus=False, check_attempt=False, detail_mask=0x3F)
+        self.overran = False
+
+    def run_frame(self, frame, t0, limit, lists, aperiodic, overrun):
+        """One minor frame up to `limit`, the next tick or the ENABLE clear;
+        entries that have not started by then end as skipped."""
+        settings = self.settings_at(t0)
+        minor = frame % settings.minor_count
+        entries = list(lists[minor]) if minor < len(lists) else []
+        position = 0
+        previous = None
+        while True:
+            now = max(self.free, t0)
+            if limit is not None and now >= limit:
+                break
+            self.deliver(now)
+            if aperiodic and not self.armed_ahead and self.queue and self.queue[0].captured is not None:
+                bound = entries[position][1] if position < len(entries) else settings.minor_period
+                if self.fits(self.queue[0], now, t0, bound):
+                    if self.run_head(now, t0, bound) is not None:
+                        continue
+                    now = max(self.free, t0)
+            if position < len(entries):
+                index, offset = entries[position]
+                out_of_order = previous is not None and offset < previous
+                previous = offset
+                if not self.run_entry(frame, t0, limit, index, offset, out_of_order, now):
+                    break
+                position += 1
+                continue
+            if aperiodic and self.queue and self.queue[0].captured is not None:
+                break
+            if any(lists[number] for number in range(min(len(lists), self.minor_count))):
+                self.armed_ahead = True
+                break
+            arrivals = [time for time, kind, _ in self.queue_events
+                        if kind == "push" and time > now and (limit is None or time < limit)]
+            if not aperiodic or not arrivals:
+                break
+            self.free = min(arrivals)
+        if position < len(entries):
+            for index, _ in entries[position:]:
+                self.skip(index, limit, frame=frame)
+            self.overran = overrun
+            self.walk_time = limit
+
+    def run_entry(self, frame, t0, limit, index, offset, out_of_order, now):
+        """One scheduled entry, taken when the engine is free; False when it
+        would start after `limit` (a start in the cycle of the tick wins)."""
+        target = t0 + offset
+        if out_of_order:
+            self.log(REGS.EV_OUT_OF_ORDER, index, 0, 0, offset, now, check_bus=False, check_attempt=False,
+                     early=now - self.walk_time + 4)
+        earliest = now if out_of_order else max(target, now)
+        message = Message(index, self.descriptor_at(index, self.walk_time), True, frame=frame, target=target,
+                          out_of_order=out_of_order)
+        message.snapshot = self.settings_at(self.walk_time)
+        message.accepted = now
+        registers = self.settings
+        self.settings = message.snapshot
+        self.settle_unasked(earliest)
+        start, _ = super().next_start(earliest, self.hold_at(max(earliest, self.release())))
+        self.settings = registers
+        if limit is not None and start > limit:
+            return False
+        self.walk_time = now
+        self.armed_ahead = False
+        if out_of_order:
+            self.arm_slack = ARM_SLACK
+        self.run(message, earliest)
+        self.last_scheduled = message
+        return True
+
+    def run_unscheduled(self, now, until=None, aperiodic=True):
+        """ENABLE clear: queued entries run as soon as they can."""
+        self.free = now
+        while aperiodic:
+            self.deliver(self.free)
+            if self.queue:
+                self.queue[0].captured = self.queue[0].captured or self.free
+                self.queue[0].settings = self.queue[0].settings or self.settings_at(self.free)
+                self.run_head(self.free)
+                continue
+            arrivals = [time for time, kind, _ in self.queue_events
+                        if kind == "push" and (until is None or time < until)]
+            if not arrivals:
+                break
+            self.free = max(self.free, min(arrivals))
+        self.renumber()
+        return self.messages
+
+    def renumber(self):
+        """Order the ends by time and count them again per descriptor."""
+        self.messages.sort(key=lambda message: message.end)
+        counts = dict(self.first_end_counts)
+        for message in self.messages:
+            if message.index in counts:
+                counts[message.index] = (counts[message.index] + 1) & 0xFF
+                message.end_count = counts[message.index]
+        self.end_counts = counts
+
+    def ends(self):
+        """Predicted ends per descriptor."""
+        found = {}
+        for message in self.messages:
+            found[message.index] = found.get(message.index, 0) + 1
+        return found
+
+    def of_outcome(self, outcome):
+        return [message for message in self.messages if message.outcome == outcome]
+
+    def skipped(self):
+        return self.of_outcome(SKIPPED)

@@ -1,0 +1,388 @@
+from dataclasses import replace
+
+import cocotb
+
+from bench import start_log_reader
+from frames import (check_run, finish, good_rts, inject_status, open_scenario, plain, predict, rng_for, settle,
+                    span, start_deviations, verify)
+from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
+from monitors import read_counters
+from regs import REGS
+from rt import Behaviour, Reply, mode_command
+from transfers import make_descriptor
+
+MUTE = Reply(kind="mute")
+RESPONSE = 500
+FIRST_OFFSET = 2000
+PUSH_AT = 300
+
+# the end of a one-word BC-RT started at FIRST_OFFSET, with its RT answering
+# RESPONSE clocks after mid-parity
+FIRST_END = FIRST_OFFSET + 2 * 1280 - 32 + RESPONSE + 1184
+
+FIT_KINDS = (("bc_rt", False), ("rt_bc", False), ("rt_rt", False), ("mode", False), ("mode_bc_data", False),
+             ("mode_rt_data", False), ("bc_rt", True), ("rt_rt", True), ("mode", True), ("mode_bc_data", True))
+
+
+def aperiodic_descriptor(scenario, rng, kind, broadcast, rt, words=None):
+    words = words or rng.randrange(1, 7)
+    receiver = 31 if broadcast else rt
+    sender = rt + 1 if kind == "rt_rt" else None
+    descriptor = make_descriptor(scenario, rng, kind, receiver, rng.randrange(2), words=words, sender=sender)
+    if broadcast and kind == "mode":
+        descriptor.command1 = mode_command(31, 0, 1)
+    return descriptor
+
+
+def schedule_pushes(scenario, pushes):
+    """APER_PUSH writes at (frame, frame time, index); returns the write times."""
+    bench = scenario.bench
+    times = []
+
+    async def run():
+        for frame, offset, index in pushes:
+            await bench.wait_until(scenario.ticks[frame] + offset)
+            await scenario.host.reg_write(REGS.APER_PUSH, index)
+            times.append((bench.axi.last_write_time, index))
+
+    return cocotb.start_soon(run()), times
+
+
+async def fit_cases(dut, name, gap, cases, timeout=900, policies=None, during=None):
+    """One minor frame per case: a BC-RT at FIRST_OFFSET, an aperiodic head
+    pushed before it ends, and a fixed BC-RT at the end of the head's
+    worst case plus GAP plus the case's margin."""
+    rng = rng_for(hash(name) & 0xFFFF)
+    bench, scenario = await open_scenario(dut, name, minor_period=64_000, minor_count=len(cases), gap=gap,
+                                          timeout=timeout)
+    settings = scenario.settings
+    if policies:
+        settings.policies[1:1 + len(policies)] = policies
+    good_rts(scenario, rng, 300, 700)
+    scenario.behave(2, Behaviour(Reply(response_time=RESPONSE)))
+    scenario.add(1, plain(scenario, 2, 1))
+    scenario.add(2, plain(scenario, 3, 1, bus=1))
+    fixed_length = span(scenario, scenario.descriptors[2])
+    pushes = []
+    limits = []
+    for frame, (kind, broadcast, margin, policy) in enumerate(cases):
+        index = 10 + frame
+        descriptor = aperiodic_descriptor(scenario, rng, kind, broadcast, 4 + 2 * (frame % 12))
+        descriptor.policy = policy
+        scenario.add(index, descriptor)
+        limit = FIRST_END + gap + span(scenario, descriptor) + gap + margin
+        limits.append(limit + fixed_length + 2 * gap + span(scenario, descriptor))
+        scenario.schedule(frame, 1, FIRST_OFFSET)
+        scenario.schedule(frame, 2, limit)
+        pushes.append((frame, PUSH_AT, index))
+    settings.minor_period = max(limits) + 2000
+    await scenario.load()
+    await scenario.begin(len(cases), aperiodic=True)
+    pusher, times = schedule_pushes(scenario, pushes)
+    changes = []
+    if during is not None:
+        changes = await during(scenario)
+    await pusher
+    await finish(scenario)
+    model = await check_run(scenario, pushes=times, changes=changes)
+    checker = scenario.checker
+    accepted = []
+    for frame, (kind, broadcast, margin, _) in enumerate(cases):
+        index = 10 + frame
+        fixed = scenario.ticks[frame] + scenario.lists[frame][1][1]
+        runs = [message for message in model.messages if message.index == index and message.attempts]
+        before = bool(runs) and runs[0].attempts[0].start < fixed
+        checker.equal(before, margin >= 0, f"model: {kind}{' broadcast' if broadcast else ''} margin {margin}"
+                                           f" runs before the fixed start")
+        seen = [start for _, start, item in bench.starts()
+                if item.words and item.words[0].data == scenario.descriptors[index].command1
+                and scenario.ticks[frame] <= start < fixed]
+        checker.equal(bool(seen), margin >= 0, f"{kind}{' broadcast' if broadcast else ''} margin {margin}:"
+                                               f" started before the fixed start")
+        if seen:
+            accepted.append(margin)
+    dut._log.info(f"heads run before the fixed start at margins {sorted(accepted)}")
+    deviations = start_deviations(scenario)
+    worst = max(abs(deviation) for deviation in deviations)
+    dut._log.info(f"fixed start deviation with aperiodic traffic: worst {worst} clocks over {len(deviations)}")
+    checker.expect(worst <= 1, f"a fixed start was {worst} clocks off T0 + offset")
+    checker.check()
+
+
+@cocotb.test()
+async def every_transfer_type_fitted_exactly_before_a_fixed_start(dut):
+    """Each transfer type, broadcasts included, fitted with no clock to spare before a fixed start, and the
+    same one clock too long, which must wait until after it."""
+    cases = []
+    for number, (kind, broadcast) in enumerate(FIT_KINDS):
+        policy = 1 + number % 2
+        cases += [(kind, broadcast, 0, policy), (kind, broadcast, -1, policy)]
+    await fit_cases(dut, "every_transfer_type_fitted_exactly", 400, cases,
+                    policies=[Policy(2, True, no_response=True), Policy(0)])
+
+
+@cocotb.test()
+async def fit_boundary_swept(dut):
+    """One BC-RT head against fixed starts from two clocks of spare to 64 clocks short."""
+    cases = [("bc_rt", False, margin, 0) for margin in (2, 1, 0, -1, -2, -3, -4, -6, -8, -16, -32, -64)]
+    await fit_cases(dut, "fit_boundary_swept", 400, cases)
+
+
+@cocotb.test()
+async def large_gap_fitted_exactly(dut):
+    """GAP 4000, counted before the aperiodic message and again before the fixed start."""
+    cases = [("bc_rt", False, 0, 0), ("bc_rt", False, -1, 0), ("rt_rt", False, 0, 0), ("rt_rt", False, -1, 0),
+             ("bc_rt", True, 0, 0), ("bc_rt", True, -1, 0)]
+    await fit_cases(dut, "large_gap_fitted_exactly", 4000, cases)
+
+
+@cocotb.test()
+async def policy_raised_after_the_head_is_captured(dut):
+    """A head fitted exactly with no retries; its policy is raised to three retries after capture and its RT is
+    mute. The head runs once from its snapshot and the fixed start keeps its time."""
+    rt = 4
+
+    async def raise_retries(scenario):
+        bench = scenario.bench
+        await bench.wait_until(scenario.ticks[0] + FIRST_OFFSET + 500)
+        new = replace(scenario.settings, policies=[replace(policy) for policy in scenario.settings.policies])
+        new.policies[1] = Policy(3, True, no_response=True)
+        await scenario.host.reg_write(REGS.policy(1), new.policies[1].register())
+        return [(bench.axi.last_write_time, new)]
+
+    async def mute_first(scenario):
+        scenario.behave(rt, Behaviour(MUTE))
+        return await raise_retries(scenario)
+
+    await fit_cases(dut, "policy_raised_after_the_head_is_captured", 300, [("bc_rt", False, 0, 1)],
+                    policies=[Policy(0, True, no_response=True)], during=mute_first)
+
+
+async def waiting_queue(dut, name, **settings):
+    """ENABLE set with START_TIME far ahead, so that the queue waits."""
+    rng = rng_for(hash(name) & 0xFFFF)
+    bench, scenario = await open_scenario(dut, name, **settings)
+    good_rts(scenario, rng)
+    for index in range(1, 21):
+        scenario.add(index, plain(scenario, index % 30 + 1, 1 + index % 4, bus=index & 1))
+    await scenario.load()
+    await scenario.program(start_time=bench.now() + (1 << 40))
+    await bench.enable(aperiodic=True)
+    return bench, scenario
+
+
+async def results(host, indices):
+    return {index: decode_result(await host.read_result(index)) for index in indices}
+
+
+def ends(before, after, index):
+    return (after[index]["end_count"] - before[index]["end_count"]) & 0xFF
+
+
+async def push_all(host, indices):
+    for index in indices:
+        await host.reg_write(REGS.APER_PUSH, index)
+
+
+@cocotb.test()
+async def flush_ends_every_queued_entry(dut):
+    """FLUSH ends the entries queued before it as skipped; an entry pushed after it stays queued and runs once
+    the queue is served."""
+    bench, scenario = await waiting_queue(dut, "flush_ends_every_queued_entry")
+    host = scenario.host
+    checker = scenario.checker
+    before = await results(host, range(1, 8))
+    await push_all(host, range(1, 6))
+    checker.equal(await host.reg_read(REGS.APER_STATUS), 5, "APER_STATUS after five pushes")
+    await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
+    await push_all(host, (6, 7))
+    checker.equal(await host.reg_read(REGS.APER_STATUS), 2, "APER_STATUS after the flush and two pushes")
+    await bench.sleep(2000)
+    after = await results(host, range(1, 8))
+    for index in range(1, 8):
+        checker.equal(ends(before, after, index), int(index <= 5), f"descriptor {index}: ends after the flush")
+        if index <= 5:
+            checker.equal(after[index]["outcome"], SKIPPED, f"descriptor {index}: outcome")
+            checker.equal(after[index]["attempts"], 0, f"descriptor {index}: attempts")
+    counters = await read_counters(host)
+    checker.equal(counters["skipped"], 5, "CNT_SKIPPED")
+    checker.expect(not bench.starts(), "a flushed entry reached the bus")
+    await bench.enable(aperiodic=True, on=False)
+    await bench.sleep(12_000)
+    after = await results(host, range(1, 8))
+    for index in range(1, 8):
+        checker.equal(ends(before, after, index), 1, f"descriptor {index}: ends in all once the queue is served")
+    for index in (6, 7):
+        checker.equal(after[index]["outcome"], 0, f"descriptor {index}: outcome once served")
+    commands = {scenario.descriptors[index].command1: index for index in range(1, 8)}
+    ran = [commands.get(item.words[0].data) for _, _, item in bench.starts() if item.words]
+    checker.equal(ran, [6, 7], "descriptors that reached the bus once the queue is served")
+    checker.equal(await host.reg_read(REGS.APER_STATUS), 0, "APER_STATUS at the end")
+    checker.check()
+
+
+@cocotb.test()
+async def push_to_a_full_queue_is_refused(dut):
+    """Sixteen pushes fill the queue; the seventeenth answers SLVERR and changes nothing."""
+    bench, scenario = await waiting_queue(dut, "push_to_a_full_queue_is_refused")
+    host = scenario.host
+    checker = scenario.checker
+    before = await results(host, range(1, 18))
+    await push_all(host, range(1, 17))
+    checker.equal(await host.reg_read(REGS.APER_STATUS), 16, "APER_STATUS when full")
+    await host.reg_write(REGS.APER_PUSH, 17, expect=2)
+    checker.equal(await host.reg_read(REGS.APER_STATUS), 16, "APER_STATUS after the refused push")
+    await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
+    await bench.sleep(2000)
+    after = await results(host, range(1, 18))
+    for index in range(1, 18):
+        checker.equal(ends(before, after, index), int(index <= 16), f"descriptor {index}: ends after the flush")
+    checker.equal((await read_counters(host))["skipped"], 16, "CNT_SKIPPED")
+    checker.equal(await host.reg_read(REGS.APER_STATUS), 0, "APER_STATUS after the flush")
+    checker.check()
+
+
+@cocotb.test()
+async def unscheduled_operation(dut):
+    """ENABLE 0 and APER_ENABLE 1: every transfer type runs as soon as it can, each one GAP after the one
+    before; with APER_ENABLE 0 the queue holds."""
+    rng = rng_for(21)
+    bench, scenario = await open_scenario(dut, "unscheduled_operation", gap=300)
+    good_rts(scenario, rng)
+    order = []
+    for number, (kind, broadcast) in enumerate(FIT_KINDS):
+        index = 1 + number
+        scenario.add(index, aperiodic_descriptor(scenario, rng, kind, broadcast, 4 + 2 * number))
+        order.append(index)
+    await scenario.load()
+    await scenario.program()
+    scenario.reader = start_log_reader(bench, scenario.log)
+    host = scenario.host
+    await host.reg_write(REGS.CTRL, 0)
+    for index in order[:2]:
+        await host.reg_write(REGS.APER_PUSH, index)
+    await bench.sleep(20_000)
+    scenario.checker.expect(not bench.starts(), "the queue ran with APER_ENABLE 0")
+    scenario.checker.equal(await host.reg_read(REGS.APER_STATUS), 2, "APER_STATUS with APER_ENABLE 0")
+    await host.reg_write(REGS.CTRL, REGS.CTRL_APER_ENABLE)
+    served = bench.axi.last_write_time
+    pushes = [(served, index) for index in order[:2]]
+    for index in order[2:]:
+        await host.reg_write(REGS.APER_PUSH, index)
+        pushes.append((bench.axi.last_write_time, index))
+    scenario.ticks = []
+    scenario.frames = 0
+    await bench.sleep(20_000)
+    await settle(bench)
+    await scenario.collect()
+    model = predict(scenario)
+    for time, index in pushes:
+        model.push(time, index)
+    model.run_unscheduled(served)
+    await verify(scenario, model, late=False)
+    scenario.checker.check()
+
+
+@cocotb.test()
+async def hold_withdraws_an_armed_aperiodic_message(dut):
+    """A response nobody asked for arrives just before an armed aperiodic message starts and holds it until it no
+    longer fits: it goes back to the head with no end, the fixed start keeps its time, and it runs later."""
+    rng = rng_for(22)
+    gap = 400
+    bench, scenario = await open_scenario(dut, "hold_withdraws_an_armed_aperiodic_message", minor_period=60_000,
+                                          minor_count=1, gap=gap)
+    good_rts(scenario, rng)
+    scenario.behave(2, Behaviour(Reply(response_time=RESPONSE)))
+    scenario.behave(29, Behaviour(MUTE))
+    scenario.add(1, plain(scenario, 2, 1))
+    scenario.add(2, plain(scenario, 3, 1, bus=1))
+    scenario.add(3, plain(scenario, 5, 4))
+    limit = FIRST_END + gap + span(scenario, scenario.descriptors[3]) + gap + 300
+    scenario.schedule(0, 1, FIRST_OFFSET)
+    scenario.schedule(0, 2, limit)
+    await scenario.load()
+    await scenario.begin(1, aperiodic=True)
+    await bench.wait_until(scenario.ticks[0] + PUSH_AT)
+    await scenario.host.reg_write(REGS.APER_PUSH, 3)
+    pushed = bench.axi.last_write_time
+    armed = scenario.ticks[0] + FIRST_END + gap
+    mid = armed - 20
+    word = inject_status(bench, 29, 0, mid)
+    await finish(scenario)
+    model = await check_run(scenario, pushes=[(pushed, 3)], unasked=[(mid, word, 0)])
+    checker = scenario.checker
+    checker.equal([index for index, _ in model.withdrawn], [3], "model: withdrawals")
+    fixed = scenario.ticks[0] + limit
+    seen = [start for _, start, item in bench.starts()
+            if item.words and item.words[0].data == scenario.descriptors[3].command1]
+    checker.expect(len(seen) == 1 and seen[0] > fixed, f"aperiodic starts {seen}, fixed start at {fixed}")
+    checker.check()
+
+
+def never_fits_settings():
+    """GAP 200 and TIMEOUT 1079 make a 27-word RT-BC one clock longer than a
+    12-word RT-BC with one retry; MINOR_PERIOD sits between them."""
+    gap, timeout = 200, 1079
+    longer = 1280 * 29 + timeout
+    return dict(gap=gap, timeout=timeout, resp_max=1000, minor_period=longer + gap - 1)
+
+
+@cocotb.test()
+async def oversized_head_ahead_of_a_normal_entry(dut):
+    """A head whose worst case plus GAP is one clock over MINOR_PERIOD ends at once as NEVER_FITS, and the
+    entry behind it runs in the next gap it fits."""
+    rng = rng_for(23)
+    bench, scenario = await open_scenario(dut, "oversized_head_ahead_of_a_normal_entry", minor_count=2,
+                                          **never_fits_settings())
+    good_rts(scenario, rng, 300, 700)
+    scenario.add(1, plain(scenario, 2, 1))
+    scenario.add(2, plain(scenario, 3, 1, bus=1))
+    scenario.add(3, make_descriptor(scenario, rng, "rt_bc", 6, 0, words=27))
+    scenario.add(4, plain(scenario, 7, 2))
+    settings = scenario.settings
+    assert span(scenario, scenario.descriptors[3]) + settings.gap == settings.minor_period + 1
+    scenario.schedule(0, 1, 1000)
+    scenario.schedule(1, 2, 1000)
+    await scenario.load()
+    await scenario.begin(3, aperiodic=True)
+    pusher, times = schedule_pushes(scenario, [(0, 8000, 3), (0, 8000, 4)])
+    await pusher
+    await finish(scenario)
+    model = await check_run(scenario, pushes=times)
+    checker = scenario.checker
+    checker.equal([m.index for m in model.of_outcome(NEVER_FITS)], [3], "model: NEVER_FITS ends")
+    checker.check()
+
+
+@cocotb.test()
+async def head_that_fits_no_gap_times_out(dut):
+    """A head exactly as long as MINOR_PERIOD less GAP, and one too long for every gap of a dense schedule,
+    each end as FIT_TIMEOUT after MINOR_COUNT ticks; the entry behind them then runs."""
+    rng = rng_for(24)
+    bench, scenario = await open_scenario(dut, "head_that_fits_no_gap_times_out", minor_count=3,
+                                          **never_fits_settings())
+    good_rts(scenario, rng, 300, 700)
+    settings = scenario.settings
+    settings.policies[1] = Policy(1, True, no_response=True)
+    for index, rt in ((1, 2), (2, 3), (3, 8)):
+        scenario.add(index, plain(scenario, rt, 1, bus=index & 1))
+    scenario.add(4, make_descriptor(scenario, rng, "rt_bc", 6, 0, words=12))
+    scenario.descriptors[4].policy = 1
+    scenario.add(5, make_descriptor(scenario, rng, "rt_bc", 7, 1, words=12))
+    scenario.add(6, make_descriptor(scenario, rng, "mode", 9, 0))
+    assert span(scenario, scenario.descriptors[4]) + settings.gap == settings.minor_period
+    for minor in range(3):
+        for index, offset in ((1, 0), (2, 13_000), (3, 26_000)):
+            scenario.schedule(minor, index, offset)
+    frames = 8
+    await scenario.load()
+    await scenario.begin(frames, aperiodic=True)
+    pusher, times = schedule_pushes(scenario, [(0, 6000, 4), (0, 6000, 5), (0, 6000, 6)])
+    await pusher
+    await finish(scenario)
+    model = await check_run(scenario, pushes=times)
+    checker = scenario.checker
+    timeouts = model.of_outcome(FIT_TIMEOUT)
+    checker.equal([(m.index, m.end) for m in timeouts], [(4, scenario.ticks[3]), (5, scenario.ticks[6])],
+                  "model: FIT_TIMEOUT ends at the third tick after each capture")
+    checker.check()

@@ -1,0 +1,377 @@
+from dataclasses import replace
+
+import cocotb
+
+from frames import (begin_ticks, check_run, finish, good_rts, inject_status, next_scenario, open_scenario, plain,
+                    random_descriptor, rng_for, run_frames, span, start_deviations)
+from model import SKIPPED, Policy, decode_result
+from monitors import read_counters
+from regs import REGS
+from rt import Behaviour, Reply
+from transfers import make_descriptor
+
+MUTE = Reply(kind="mute")
+
+
+def random_lists(scenario, rng, period, first_index=1, words=8):
+    """Random entries in every minor frame, packed at their worst-case
+    duration plus GAP and a random spare, the first at offset 0 or a few
+    clocks."""
+    settings = scenario.settings
+    index = first_index
+    for minor in range(settings.minor_count):
+        offset = rng.choice((0, 0, 1, 2, 3, rng.randrange(4, 40)))
+        while True:
+            descriptor = random_descriptor(scenario, rng, words=rng.randrange(1, words + 1))
+            length = span(scenario, descriptor)
+            if offset + length + settings.gap > period:
+                break
+            scenario.add(index, descriptor)
+            scenario.schedule(minor, index, offset)
+            index += 1
+            offset += length + settings.gap + rng.choice((0, 0, rng.randrange(1, 40), rng.randrange(40, 2000)))
+    return index
+
+
+@cocotb.test()
+async def scheduled_starts_on_time_over_random_schedules(dut):
+    """Random schedules of every transfer type over short minor frames, offset 0 and small offsets included,
+    for more than 16 frames with MINOR_COUNT not a power of two."""
+    rng = rng_for(1)
+    deviations = []
+    errors = []
+    bench = None
+    for round_number, minor_count in enumerate((3, 5, 6, 7)):
+        period = rng.choice((16_000, 20_000, 24_000))
+        settings = dict(minor_period=period, minor_count=minor_count, gap=rng.randrange(128, 400),
+                        timeout=rng.randrange(800, 1400))
+        name = f"scheduled_starts_on_time_{round_number}"
+        if bench is None:
+            bench, scenario = await open_scenario(dut, name, **settings)
+        else:
+            scenario = await next_scenario(bench, name, **settings)
+        good_rts(scenario, rng)
+        random_lists(scenario, rng, period)
+        frames = max(20, 3 * minor_count)
+        await scenario.load()
+        await run_frames(scenario, frames)
+        await check_run(scenario, health=False)
+        deviations += start_deviations(scenario)
+        errors += [f"round {round_number}: {error}" for error in scenario.checker.errors]
+    worst = max(abs(deviation) for deviation in deviations)
+    dut._log.info(f"scheduled start deviation: worst {worst} clocks over {len(deviations)} starts")
+    assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors[:40])
+    assert worst <= 1, f"a scheduled start was {worst} clocks off T0 + offset"
+
+
+@cocotb.test()
+async def sync_strobe_mid_message(dut):
+    """A tick while a long message runs: the rest of the frame ends as skipped, the overrun is logged and the
+    new frame's entries whose offsets pass meanwhile start late with their lateness."""
+    rng = rng_for(2)
+    period = 30_000
+    bench, scenario = await open_scenario(dut, "sync_strobe_mid_message", minor_period=period, minor_count=2,
+                                          gap=200, timeout=900)
+    good_rts(scenario, rng)
+    scenario.add(1, plain(scenario, 3, 2))
+    scenario.add(2, make_descriptor(scenario, rng, "rt_bc", 4, 0, words=8))
+    scenario.add(3, plain(scenario, 5, 1, bus=1))
+    scenario.add(4, plain(scenario, 6, 1))
+    scenario.add(5, make_descriptor(scenario, rng, "mode", 7, 1))
+    scenario.add(6, plain(scenario, 8, 3))
+    for minor, index, offset in ((0, 1, 1000), (0, 2, period - 6000), (0, 3, period - 500),
+                                 (1, 4, 0), (1, 5, 2000), (1, 6, 20_000)):
+        scenario.schedule(minor, index, offset)
+    await scenario.load()
+    await run_frames(scenario, 4)
+    await check_run(scenario)
+    scenario.checker.expect(scenario.counters["overrun"] == 2 and scenario.counters["late"] >= 4,
+                            f"the case did not overrun as laid out: counters {scenario.counters}")
+    scenario.checker.check()
+
+
+async def trial_result(host, index):
+    return decode_result(await host.read_result(index))
+
+
+def trial_starts(bench, first, last, command1):
+    return [start for _, start, item in bench.starts()
+            if first <= start < last and item.words and item.words[0].data == command1]
+
+
+@cocotb.test()
+async def tick_swept_across_hold_and_start(dut):
+    """The tick that ends the frame lands from before the start cycle to after it, plainly and with the start
+    held by a response nobody asked for: each entry ends exactly once, skipped if the tick came first."""
+    rng = rng_for(3)
+    offset = 3000
+    settle = 14_000
+    gap = 200
+    bench, scenario = await open_scenario(dut, "tick_swept_across_hold_and_start", minor_period=20_000,
+                                          minor_count=2, gap=gap, timeout=900)
+    good_rts(scenario, rng)
+    scenario.behave(29, Behaviour(MUTE))
+    scenario.add(1, plain(scenario, 5, 2))
+    scenario.schedule(0, 1, offset)
+    trials = [(0, delta) for delta in range(-3, 4)]
+    trials += [(60, delta) for delta in (-800, -61, -40, -2, -1, 0, 1, 2, 3)]
+    await scenario.load()
+    first = bench.now() + 4000
+    cycles = []
+    plan = []
+    t0 = first + 1
+    for hold, delta in trials:
+        start = t0 + offset + hold
+        cycles += [t0 - 1, start + delta - 1]
+        plan.append((t0, hold, delta, start))
+        t0 = start + delta + settle
+    await begin_ticks(scenario, cycles)
+    checker = scenario.checker
+    counts = {"completed": 0, "skipped": 0, "late": 0, "overrun": 0}
+    previous = await trial_result(scenario.host, 1)
+    for t0, hold, delta, start in plan:
+        if hold:
+            await bench.wait_until(t0 + 100)
+            word = inject_status(bench, 29, 0, start - gap - 1184)
+        await bench.wait_until(start + delta + settle // 2)
+        result = await trial_result(scenario.host, 1)
+        seen = trial_starts(bench, t0, start + delta + settle // 2, scenario.descriptors[1].command1)
+        what = f"hold {hold} tick {delta:+d} from the start"
+        checker.equal((result["end_count"] - previous["end_count"]) & 0xFF, 1, f"{what}: ends")
+        if seen:
+            checker.equal(len(seen), 1, f"{what}: starts")
+            checker.expect(abs(seen[0] - start) <= 1, f"{what}: started at {seen[0]}, expected {start}")
+            checker.equal(result["outcome"], 0, f"{what}: outcome after a start")
+            counts["completed"] += 1
+            counts["late"] += hold > 1
+        else:
+            checker.equal(result["outcome"], SKIPPED, f"{what}: outcome with no start")
+            counts["skipped"] += 1
+        if delta < 0:
+            checker.expect(not seen, f"{what}: started after the tick that withdrew it")
+        else:
+            checker.expect(bool(seen), f"{what}: withdrawn although the start came no later than the tick")
+        counts["overrun"] += 1
+        previous = result
+    await finish(scenario)
+    await scenario.collect()
+    for name, value in counts.items():
+        checker.equal(scenario.counters[name], value, f"CNT_{name.upper()}")
+    late = [entry for entry in scenario.log.entries if entry.code == REGS.EV_LATE_START]
+    checker.equal(sorted(entry.detail for entry in late), [60] * counts["late"], "LATE_START lateness")
+    unasked = [entry for entry in scenario.log.entries if entry.code == REGS.EV_LATE_RESPONSE]
+    checker.equal(len(unasked), sum(1 for hold, _ in trials if hold), "LATE_RESPONSE entries")
+    checker.check()
+
+
+@cocotb.test()
+async def enable_clear_swept_across_hold_and_start(dut):
+    """ENABLE cleared from before the start cycle of an entry to after it, plainly and under a hold: the entry
+    ends exactly once, the rest of the frame ends as skipped and no frame runs after the clear."""
+    rng = rng_for(4)
+    offset = 2000
+    period = 12_000
+    gap = 200
+    bench, scenario = await open_scenario(dut, "enable_clear_swept_across_hold_and_start", minor_period=period,
+                                          minor_count=1, gap=gap, timeout=900)
+    good_rts(scenario, rng)
+    scenario.behave(29, Behaviour(MUTE))
+    scenario.add(1, plain(scenario, 5, 2))
+    scenario.add(2, plain(scenario, 6, 1, bus=1))
+    scenario.schedule(0, 1, offset)
+    scenario.schedule(0, 2, offset + 5000)
+    trials = [(0, delta) for delta in range(-14, 10)] + [(0, -300), (0, 300)]
+    trials += [(60, delta) for delta in (-800, -40, -12, -8, -6, -4, -2, 0, 2, 4)]
+    await scenario.load()
+    await scenario.program(start_time=0)
+    first = bench.now() + 3000
+    await bench.sync(first, period)
+    checker = scenario.checker
+    host = scenario.host
+    observed = []
+    results = {index: await trial_result(host, index) for index in (1, 2)}
+    tick = first + period + 1
+    for hold, delta in trials:
+        await bench.wait_until(tick - 2000)
+        await bench.enable()
+        target = tick + offset
+        start = target + hold
+        if hold:
+            inject_status(bench, 29, 0, start - gap - 1184)
+        await bench.wait_until(start + delta - 1)
+        issued = bench.now() + 1
+        await bench.enable(on=False)
+        answered = bench.axi.last_write_time
+        await bench.wait_until(tick + period - 1500)
+        what = f"hold {hold} clear issued {delta:+d} from the start"
+        seen = trial_starts(bench, tick, tick + period, scenario.descriptors[1].command1)
+        after = trial_starts(bench, tick, tick + period, scenario.descriptors[2].command1)
+        now = {index: await trial_result(host, index) for index in (1, 2)}
+        for index in (1, 2):
+            checker.equal((now[index]["end_count"] - results[index]["end_count"]) & 0xFF, 1,
+                          f"{what}: ends of descriptor {index}")
+        checker.expect(not after, f"{what}: the entry after the clear started")
+        checker.equal(now[2]["outcome"], SKIPPED, f"{what}: outcome of the entry after the clear")
+        checker.equal(now[1]["outcome"], 0 if seen else SKIPPED, f"{what}: outcome of the swept entry")
+        if seen:
+            checker.expect(abs(seen[0] - start) <= 1, f"{what}: started at {seen[0]}, expected {start}")
+        status = await host.reg_read(REGS.STATUS)
+        checker.expect(not status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING 0x{status:x} after the clear")
+        observed.append((hold, delta, issued - start, answered - start, bool(seen)))
+        results = now
+        tick += 2 * period
+    bench.sync_off()
+    for hold in (0, 60):
+        row = sorted((issued, answered, started) for h, _, issued, answered, started in observed if h == hold)
+        flips = sum(1 for a, b in zip(row, row[1:]) if a[2] != b[2])
+        checker.expect(flips == 1 and not row[0][2] and row[-1][2],
+                       f"hold {hold}: the entry must be skipped for early clears and run for late ones,"
+                       f" seen {[(issued, started) for issued, _, started in row]}")
+        switch = [(issued, answered) for issued, answered, started in row if started]
+        dut._log.info(f"hold {hold}: earliest clear that let the entry run was issued {switch[0][0]:+d} and"
+                      f" answered {switch[0][1]:+d} clocks from its start" if switch else f"hold {hold}: never ran")
+    counters = await read_counters(host)
+    ran = sum(1 for *_, started in observed if started)
+    checker.equal(counters["completed"], ran, "CNT_COMPLETED")
+    checker.equal(counters["skipped"], 2 * len(observed) - ran, "CNT_SKIPPED")
+    checker.check()
+
+
+@cocotb.test()
+async def out_of_order_and_equal_offsets(dut):
+    """An entry below its predecessor's offset is logged and started as soon as allowed; an entry at its
+    predecessor's offset starts late with a record."""
+    rng = rng_for(5)
+    bench, scenario = await open_scenario(dut, "out_of_order_and_equal_offsets", minor_period=30_000,
+                                          minor_count=2, gap=160)
+    good_rts(scenario, rng)
+    for index in range(1, 9):
+        scenario.add(index, random_descriptor(scenario, rng, kind=rng.choice(("bc_rt", "rt_bc")), words=3))
+    for minor, index, offset in ((0, 1, 1000), (0, 2, 9000), (0, 3, 4000), (0, 4, 20_000),
+                                 (1, 5, 0), (1, 6, 0), (1, 7, 500), (1, 8, 18_000)):
+        scenario.schedule(minor, index, offset)
+    await scenario.load()
+    await run_frames(scenario, 4)
+    await check_run(scenario)
+    scenario.checker.check()
+
+
+async def start_time_case(bench, scenario, rng, name, ticks_before, offset_from_sync):
+    """START_TIME set `offset_from_sync` clocks after the sync cycle of the tick
+    `ticks_before` ticks after ENABLE; frames must begin at the first tick
+    whose sync cycle is at or past START_TIME."""
+    period = scenario.settings.minor_period
+    good_rts(scenario, rng)
+    for minor in range(3):
+        scenario.add(minor + 1, plain(scenario, minor + 3, 2, bus=minor & 1))
+        scenario.schedule(minor, minor + 1, 500 + 100 * minor)
+    await scenario.load()
+    first = bench.now() + 4000
+    cycles = [first + k * period for k in range(ticks_before + 4)]
+    start_time = cycles[ticks_before] + offset_from_sync
+    begins = next(k for k, cycle in enumerate(cycles) if cycle >= start_time)
+    await begin_ticks(scenario, cycles, start_time=start_time)
+    checker = scenario.checker
+    all_ticks = scenario.ticks
+    await bench.wait_until(all_ticks[begins] - 200)
+    status = await scenario.host.reg_read(REGS.STATUS)
+    checker.expect(not status & REGS.STATUS_RUNNING, f"{name}: STATUS.RUNNING before the first frame")
+    await bench.wait_until(all_ticks[begins + 1] + 2000)
+    before = bench.now()
+    frame_status = await scenario.host.reg_read(REGS.FRAME_STATUS)
+    after = bench.now()
+    status = await scenario.host.reg_read(REGS.STATUS)
+    checker.expect(status & REGS.STATUS_RUNNING, f"{name}: STATUS.RUNNING while frames run")
+    checker.equal(frame_status & REGS.FRAME_INDEX_MASK, 1, f"{name}: FRAME_STATUS minor frame")
+    time = frame_status >> REGS.FRAME_TIME_SHIFT
+    low, high = before - all_ticks[begins + 1], after - all_ticks[begins + 1]
+    checker.expect(low - 4 <= time <= high, f"{name}: FRAME_STATUS frame time {time}, read between {low}"
+                                            f" and {high}")
+    scenario.ticks = all_ticks[begins:]
+    scenario.frames = len(scenario.ticks)
+    await finish(scenario)
+    await check_run(scenario)
+
+
+@cocotb.test()
+async def start_time_picks_the_first_frame(dut):
+    """Frame 0 begins at the first tick at or after START_TIME, not at the first tick after ENABLE."""
+    rng = rng_for(6)
+    settings = dict(minor_period=8000, minor_count=3)
+    bench, scenario = await open_scenario(dut, "start_time_on_a_sync_cycle", **settings)
+    await start_time_case(bench, scenario, rng, "START_TIME on the sync cycle of the third tick", 3, 0)
+    scenario.checker.check()
+    scenario = await next_scenario(bench, "start_time_past_a_sync_cycle", **settings)
+    await start_time_case(bench, scenario, rng, "START_TIME two clocks after the sync cycle of the second tick",
+                          2, 2)
+    scenario.checker.check()
+    scenario = await next_scenario(bench, "start_time_in_the_past", **settings)
+    await start_time_case(bench, scenario, rng, "START_TIME long past", 0, -50_000)
+    scenario.checker.check()
+
+
+@cocotb.test()
+async def registers_changed_after_capture(dut):
+    """TIMEOUT, GAP and a policy raised while the previous message runs: the captured entry keeps the old
+    values for its timing and retries, the entry after it takes the new ones."""
+    rng = rng_for(7)
+    bench, scenario = await open_scenario(dut, "registers_changed_after_capture", minor_period=40_000,
+                                          minor_count=1, gap=200, timeout=600, resp_min=200)
+    good_rts(scenario, rng, 300, 550)
+    scenario.behave(9, Behaviour(MUTE))
+    scenario.behave(10, Behaviour(MUTE))
+    scenario.settings.policies[1] = Policy(1, True, no_response=True)
+    scenario.add(1, plain(scenario, 3, 1))
+    scenario.add(2, plain(scenario, 9, 2, policy=1))
+    scenario.add(3, plain(scenario, 10, 2, policy=1))
+    for index, offset in ((1, 1000), (2, 12_000), (3, 26_000)):
+        scenario.schedule(0, index, offset)
+    await scenario.load()
+    await scenario.begin(1)
+    await bench.wait_until(scenario.ticks[0] + 1000 + 2000)
+    new = replace(scenario.settings, timeout=1200, gap=500,
+                  policies=[replace(policy) for policy in scenario.settings.policies])
+    new.policies[1] = Policy(2, True, no_response=True)
+    await scenario.host.reg_write(REGS.TIMEOUT, new.timeout)
+    changed = bench.axi.last_write_time
+    await scenario.host.reg_write(REGS.GAP, new.gap)
+    await scenario.host.reg_write(REGS.policy(1), new.policies[1].register())
+    await finish(scenario)
+    model = await check_run(scenario, changes=[(changed, new)])
+    attempts = {message.index: len(message.attempts) for message in model.messages}
+    scenario.checker.equal(attempts, {1: 1, 2: 2, 3: 3}, "attempts the model gives for the case")
+    scenario.checker.check()
+
+
+@cocotb.test()
+async def large_minor_period_with_a_start_near_the_frame_end(dut):
+    """MINOR_PERIOD near 2^24, an entry 30,000 clocks before the frame end, and an aperiodic head checked
+    where a 24-bit fit sum would wrap: it must wait for the next frame."""
+    rng = rng_for(8)
+    period = (1 << 24) - 1
+    bench, scenario = await open_scenario(dut, "large_minor_period_with_a_start_near_the_frame_end",
+                                          minor_period=period, minor_count=2, gap=200, timeout=900)
+    good_rts(scenario, rng)
+    scenario.settings.policies[2] = Policy(7, True, no_response=True, format=True)
+    scenario.add(1, plain(scenario, 3, 2))
+    scenario.add(2, plain(scenario, 4, 2, bus=1))
+    scenario.add(3, make_descriptor(scenario, rng, "rt_bc", 6, 0, words=32))
+    scenario.descriptors[3].policy = 2
+    near_end = period - 30_000
+    scenario.schedule(0, 1, 1000)
+    scenario.schedule(0, 2, near_end)
+    length = span(scenario, scenario.descriptors[3])
+    pushed_at = (1 << 24) - length - scenario.settings.gap + 50_000
+    total = pushed_at + length + scenario.settings.gap
+    assert total > near_end and total % (1 << 24) <= near_end, "the case must wrap a 24-bit fit sum"
+    await scenario.load()
+    await scenario.begin(2, aperiodic=True)
+    await bench.wait_until(scenario.ticks[0] + pushed_at)
+    await scenario.host.reg_write(REGS.APER_PUSH, 3)
+    pushed = bench.axi.last_write_time
+    await finish(scenario)
+    model = await check_run(scenario, pushes=[(pushed, 3)])
+    runs = [message for message in model.messages if message.index == 3]
+    scenario.checker.expect(runs and runs[0].attempts and runs[0].attempts[0].start >= scenario.ticks[1],
+                            "the model must place the aperiodic message in the second frame")
+    scenario.checker.check()
