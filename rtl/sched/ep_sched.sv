@@ -35,7 +35,7 @@ module ep_sched
 
   `include "ep_assert.svh"
 
-  localparam int unsigned LatenessW = OffsetW + 1;
+  localparam int unsigned LatenessW = OffsetW + 2;
   localparam int unsigned DeferMargin = 32;
 
   // frame time base
@@ -152,6 +152,8 @@ module ep_sched
   logic sched_run;
   entry_class_e offer_class;
   entry_class_e flight_class;
+  logic [OffsetW:0] frame_length_q;
+  logic [LatenessW-1:0] start_frame_time;
   logic [LatenessW-1:0] lateness;
   logic late;
   logic overrun;
@@ -266,7 +268,7 @@ module ep_sched
     if (!rst_ni) begin
       limit_far_q <= 1'b0;
     end else begin
-      limit_far_q <= limit_known && (({1'b0, frame.now} + LatenessW'(DeferMargin)) < {1'b0, limit});
+      limit_far_q <= limit_known && (({1'b0, frame.now} + (OffsetW + 1)'(DeferMargin)) < {1'b0, limit});
     end
   end
 
@@ -328,7 +330,18 @@ module ep_sched
   end
 
   // message accepted until it starts, is withdrawn or ends unstarted
-  assign lateness = {1'b0, frame.now} - {1'b0, flight_offset_q};
+  // a start in the first cycle of the next frame still counts in its own frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_length_q <= '0;
+    end else if (tick) begin
+      frame_length_q <= {1'b0, frame.now} + (OffsetW + 1)'(1);
+    end
+  end
+
+  assign start_frame_time = (flight_epoch_q == epoch) ? LatenessW'(frame.now) :
+      LatenessW'(frame_length_q) + LatenessW'(frame.now);
+  assign lateness = start_frame_time - LatenessW'(flight_offset_q);
   assign late = !lateness[LatenessW-1] && (lateness > LatenessW'(1));
   assign ended_unstarted = !retry_busy_i && !flight_first_q;
 
@@ -465,7 +478,7 @@ module ep_sched
           index: flight_index_q,
           bus: flight_bus_q,
           attempt: '0,
-          detail: 32'(lateness[OffsetW-1:0])
+          detail: 32'(lateness[LatenessW-2:0])
       };
     end
 
