@@ -150,6 +150,7 @@ module ep_host_arb
   assign host_rdata_o  = rdata_q;
 
   // assertions
+`ifndef SYNTHESIS
   logic [NumBlock:0] grants;
   logic [NumBlock:0] requests;
 
@@ -172,5 +173,6 @@ module ep_host_arb
 
   `EP_ASSERT(HostReqHeld_A, host_req_i && !host_gnt_o |=> host_req_i && $stable
                             ({host_write_i, host_addr_i, host_wdata_i, host_bytes_i}))
+`endif
 
 endmodule
