@@ -72,7 +72,8 @@ module ep_sched_aper
   logic check_valid_q;
   logic fits_q;
   logic [1:0] settle_q;
-  logic [GapW-1:0] lead;
+  logic [GapW:0] release_left;
+  logic [GapW:0] lead;
 
   assign tail_ptr = head_ptr_q + QueuePtrW'(count_q);
   assign push_ready_o = (count_q < AperCountW'(AperDepth));
@@ -213,7 +214,9 @@ module ep_sched_aper
 
   // earliest start plus span against the limit
   assign head_active = head_state_q inside {HEAD_READY, HEAD_OFFERED, HEAD_FLIGHT};
-  assign lead = (gap_left_i > GapW'(FitLeadMin)) ? gap_left_i : GapW'(FitLeadMin);
+  // gap_left reaches 0 in the decision cycle, one clock before the pins can start
+  assign release_left = {1'b0, gap_left_i} + (GapW + 1)'(1);
+  assign lead = (release_left > (GapW + 1)'(FitLeadMin)) ? release_left : (GapW + 1)'(FitLeadMin);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
