@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# usage: run_models.sh BUILD_DIR
+set -euo pipefail
+here="$(cd "$(dirname "$0")" && pwd)"
+build="${1:-build/model}"
+limit=300
+mkdir -p "$build"
+build="$(cd "$build" && pwd)"
+failures=0
+
+# compile one model and run it, leaving its log beside the binary
+run() {
+  local name="$1" source="$2"
+  shift 2
+  rumur --quiet --deadlock-detection off "$@" "$source" --output "$build/$name.c"
+  cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
+  local status=0
+  timeout "$limit" "$build/$name" > "$build/$name.log" 2>&1 || status=$?
+  return "$status"
+}
+
+summary() {
+  grep -E "states, .* rules fired" "$1" | sed 's/^[[:space:]]*//'
+}
+
+# each model must finish with no error and every cover hit
+for model in msg_retry pipeline; do
+  status=0
+  run "$model" "$here/$model.m" || status=$?
+  if [ "$status" -eq 0 ] && grep -q "No error found" "$build/$model.log"; then
+    echo "$model: no error, $(summary "$build/$model.log")"
+  elif [ "$status" -eq 124 ]; then
+    echo "$model: FAIL, did not finish in $limit s"
+    failures=$((failures + 1))
+  else
+    echo "$model: FAIL, see $build/$model.log"
+    grep -A3 "error trace for the error" "$build/$model.log" | sed -n 3p || true
+    grep "not hit" "$build/$model.log" || true
+    failures=$((failures + 1))
+  fi
+done
+
+# each rejected alternative must still give its counterexample
+while read -r model variant message; do
+  name="$model.$variant"
+  sed "s/^  $variant: false;/  $variant: true;/" "$here/$model.m" > "$build/$name.m"
+  if ! grep -q "^  $variant: true;" "$build/$name.m"; then
+    echo "$name: FAIL, no constant $variant in $model.m"
+    failures=$((failures + 1))
+    continue
+  fi
+  status=0
+  run "$name" "$build/$name.m" --threads 1 || status=$?
+  if [ "$status" -eq 1 ] && grep -q "$message" "$build/$name.log"; then
+    echo "$name: counterexample as expected ($message)"
+  else
+    echo "$name: FAIL, expected the counterexample \"$message\""
+    failures=$((failures + 1))
+  fi
+done <<'VARIANTS'
+msg_retry EARLY_DECISION counted reply without its attempt
+pipeline BUFFER_AT_CAPTURE the block uses a buffer the host may use
+pipeline TOGGLE_FROM_SNAPSHOT the block uses a buffer the host may use
+pipeline END_TAKEN_BEFORE_RESULT_ROW the block uses a buffer the host may use
+pipeline READY_WITHOUT_HEALTH_HANDOVER acceptance before the last health event was applied
+pipeline STAGING_DURING_COMMIT commit wrote other words than were committed
+pipeline SNAPSHOT_DURING_UPDATE torn snapshot
+VARIANTS
+
+if [ "$failures" -ne 0 ]; then
+  echo "model: $failures failed"
+  exit 1
+fi
+echo "model: all passed"
