@@ -63,4 +63,14 @@ module tb_formal;
       .wraps_o  (aper_wraps)
   );
 
+  logic [31:0] arb_host_waits;
+  logic [31:0] arb_tracked_reads;
+
+  ep_arb_bench u_arb_bench (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .host_waits_o   (arb_host_waits),
+      .tracked_reads_o(arb_tracked_reads)
+  );
+
 endmodule

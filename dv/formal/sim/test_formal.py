@@ -19,6 +19,8 @@ async def random_traffic(dut):
         "aperiodic flushed heads": dut.aper_skips.value.to_unsigned(),
         "aperiodic heads returned": dut.aper_returns.value.to_unsigned(),
         "aperiodic pops at the ring end": dut.aper_wraps.value.to_unsigned(),
+        "arbiter host waits": dut.arb_host_waits.value.to_unsigned(),
+        "arbiter reads of a fully written row": dut.arb_tracked_reads.value.to_unsigned(),
     }
     for name, count in reached.items():
         dut._log.info("%s: %d", name, count)
