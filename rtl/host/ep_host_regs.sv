@@ -158,9 +158,12 @@ module ep_host_regs
       RegLogWrIndex:    read_value = AxiDataW'(log_wr_index_i);
       RegLogRdIndex:    read_value = AxiDataW'(log_rd_index_i);
       RegLogOverflow:   read_value = AxiDataW'(log_overflow_i);
+      // the frame time counts from reset, so it reads 0 until frames run
       RegFrameStatus: begin
-        read_value[MinorIndexW-1:0]       = minor_index_i;
-        read_value[FrameTimeLsb+:OffsetW] = frame_now_i;
+        if (frame_running_i) begin
+          read_value[MinorIndexW-1:0]       = minor_index_i;
+          read_value[FrameTimeLsb+:OffsetW] = frame_now_i;
+        end
       end
       RegAperPush:      ;
       RegAperStatus:    read_value = AxiDataW'(aper_count_i);
