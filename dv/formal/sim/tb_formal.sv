@@ -73,4 +73,18 @@ module tb_formal;
       .tracked_reads_o(arb_tracked_reads)
   );
 
+  logic [31:0] retry_ends;
+  logic [31:0] retry_last;
+  logic [31:0] retry_requeues;
+  logic [31:0] retry_aborts;
+
+  ep_retry_bench u_retry_bench (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .ends_o    (retry_ends),
+      .retries_o (retry_last),
+      .requeues_o(retry_requeues),
+      .aborts_o  (retry_aborts)
+  );
+
 endmodule

@@ -21,6 +21,10 @@ async def random_traffic(dut):
         "aperiodic pops at the ring end": dut.aper_wraps.value.to_unsigned(),
         "arbiter host waits": dut.arb_host_waits.value.to_unsigned(),
         "arbiter reads of a fully written row": dut.arb_tracked_reads.value.to_unsigned(),
+        "retry end reports": dut.retry_ends.value.to_unsigned(),
+        "retry last permitted attempts": dut.retry_last.value.to_unsigned(),
+        "retry requeued withdrawals": dut.retry_requeues.value.to_unsigned(),
+        "retry aborted attempts": dut.retry_aborts.value.to_unsigned(),
     }
     for name, count in reached.items():
         dut._log.info("%s: %d", name, count)
