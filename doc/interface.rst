@@ -187,7 +187,7 @@ activity, when:
 * an RT-BC or a mode code with RT data is addressed to RT 31;
 * the transfer moves data and a buffer in use lies outside the data area
   (rows 0x2A0 to 0x7FF): ``buffer < 0x2A0`` or ``buffer + rows > 0x800``,
-  where ``rows`` is ``ceil(n / 4)``, or ``ceil(n / 2)`` with ``tag_words``.
+  where ``rows`` is ``ceil(n / 4)``, or ``ceil(n / 2)`` whenever ``tag_words`` is set.
   With ``ping_pong`` both buffers are checked.
 
 Data buffers
@@ -226,8 +226,9 @@ Bits    Field                Meaning
 ======= ==================== =================================================
 15:0    ``status1``          last status from the RT of ``command1``
 31:16   ``status2``          last status from the RT of ``command2`` (RT-RT)
-43:32   ``response_time``    response time of the first status of the last
-                             attempt, 0 if none
+43:32   ``response_time``    response time of the first word received in
+                             the last attempt's first window, valid or
+                             not, 0 if none
 47:44   ``outcome``          outcome code of the message
 51:48   ``attempts``         attempts that started, 0 to 8
 52      ``bus``              bus of the last attempt, or the preferred bus
@@ -238,7 +239,9 @@ Bits    Field                Meaning
 ======= ==================== =================================================
 
 The block writes the whole result row at every end of the message. A status
-field holds 0 when no valid status came from that RT in the last attempt.
+field holds 0 when no valid status came from that RT in the last attempt. A
+scheduled entry with a descriptor error ends when the retry engine accepts
+it, which can be before its frame begins.
 
 Outcomes
 --------
@@ -413,8 +416,8 @@ overran. A message in progress is never cut. Entries of the new frame whose
 offsets pass meanwhile start late.
 
 Clearing ``CTRL.ENABLE`` lets the message in progress finish with its
-retries, withdraws the rest of the current frame as ``SKIPPED`` and stops the
-frames. The frame registers change effect at the next tick. Descriptor,
+retries, withdraws the rest of the current frame as ``SKIPPED`` (including an
+entry of the next frame already captured ahead) and stops the frames. The frame registers change effect at the next tick. Descriptor,
 policy and timing changes apply from the next capture.
 
 Capture and worst-case duration
@@ -500,7 +503,8 @@ Code   Event                 Detail
 ====== ===================== ====================================================
 
 An end summary holds the outcome in bits 3:0, the attempts in bits 7:4 and
-``status1`` in bits 31:16. The counters ``CNT_COMPLETED``, ``CNT_FAILED``,
+``status1`` in bits 31:16, and its ``attempt`` field is the number of the
+last attempt (0 when none started). The counters ``CNT_COMPLETED``, ``CNT_FAILED``,
 ``CNT_SKIPPED``, ``CNT_LATE`` and ``CNT_OVERRUN`` count every end, late start
 and frame overrun, whether its log entry was written or dropped. They
 saturate at 0xFFFFFFFF.
@@ -549,6 +553,7 @@ message RAM. Any other address, and any register offset not listed below,
 answers SLVERR and changes nothing (reads return 0).
 
 The slave takes one write (address and data together) and one read at a time.
+Address bits 1:0 are ignored.
 When a write and a read are both presented in one cycle, the write is
 served first, so a read of the same address returns the new value. A RAM
 access waits at most two RAM cycles for the block's own accesses. Register
@@ -610,7 +615,10 @@ field's stated minimum stores the minimum (``GAP``, ``FAILSAFE``,
 ``MINOR_COUNT``, ``LOG_SIZE``), and one above its maximum stores the maximum
 (``MINOR_COUNT``, ``LOG_SIZE``), so the register reads back what is in
 effect. A write of ``LOG_BASE`` or ``LOG_SIZE`` sets both log indices to 0.
-``COMMAND.CLEAR_COUNTERS`` clears the five counters and ``LOG_OVERFLOW``.
+``COMMAND.CLEAR_COUNTERS`` clears the five counters and ``LOG_OVERFLOW``; an
+event counted in the same cycle counts after the clear. ``LOG_RD_INDEX`` is
+stored modulo the ring size and reads back so. ``FRAME_STATUS`` reads 0 while
+frames do not run.
 A write that sets ``CTRL.ENABLE`` while ``STATUS.CLEAR_BUSY`` is 1 answers
 SLVERR and changes nothing. ``STATUS.RUNNING`` is 1 while frames run and
 ``STATUS.MESSAGE`` while a message is accepted and has not ended.
@@ -647,9 +655,9 @@ state, the aperiodic queue, the log indices and the counters, and starts the
 health table clear. It keeps every other RAM content. No AXI channel accepts
 a transfer while the block is in reset (every ready is 0), and an AXI
 transfer in progress when reset is asserted is lost. A commit in progress is
-not written. In the first cycle after reset ends, every register and RAM
-access is served, and only a write that sets ``CTRL.ENABLE`` is refused until
-the health clear ends.
+not written. An access presented in the first cycle after reset ends is taken (its ready
+rises in the second cycle) and served like any other, and only a write that
+sets ``CTRL.ENABLE`` is refused until the health clear ends.
 
 Limits
 ------
