@@ -13,10 +13,11 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -I. ep_pkg.sv ep_sched_pkg.sv ep_sched_span.sv ep_sched_aper.sv ep_aper_observer.sv ep_aper_formal.sv --top ep_aper_formal
+read_slang -DSYNTHESIS -DFORMAL -I. ep_pkg.sv ep_formal_power.sv ep_sched_pkg.sv ep_sched_span.sv ep_sched_aper.sv ep_aper_observer.sv ep_aper_formal.sv --top ep_aper_formal
 prep -top ep_aper_formal
 
 [files]
+ep_formal_power.sv
 ../../rtl/pkg/ep_pkg.sv
 ../../rtl/pkg/ep_assert.svh
 ../../rtl/sched/ep_sched_pkg.sv

@@ -107,17 +107,15 @@ module ep_aper_formal
 
 `ifdef FORMAL
 
-  logic started_q = 1'b0;
+  ep_formal_power #(
+      .ResetClocks(1)
+  ) u_power (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .powered_o()
+  );
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  // the scheduler's side of the head handshake
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
       assume (!head_take_i || (head_go_o && !offered_o && !flight_o));
       assume (!head_fly_i || offered_o);

@@ -115,18 +115,25 @@ module ep_arb_formal
 
 `ifdef FORMAL
 
-  logic started_q = 1'b0;
+  logic powered;
+
+  ep_formal_power #(
+      .ResetClocks(1)
+  ) u_power (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .powered_o(powered)
+  );
+
+  // the followed row is chosen once
   ram_addr_t tracked_q;
 
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
     tracked_q <= tracked_addr_i;
   end
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
+    if (powered) begin
       assume (tracked_addr_i == tracked_q);
     end
   end

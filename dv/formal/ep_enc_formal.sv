@@ -95,26 +95,21 @@ module ep_enc_formal
       .gap_limit_o     (gap_limit)
   );
 
+  // rst_ni stays low until the synchronizer holds a known reset
+  ep_formal_power #(
+      .ResetClocks(3)
+  ) u_power (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .powered_o(powered)
+  );
+
   assign checked   = powered && reset_done;
   assign checked_o = checked;
 
 `ifdef FORMAL
 
-  // power-up: rst_ni low until the synchronizer holds a known reset
-  logic [1:0] power_up_q = '0;
-
-  always_ff @(posedge clk_i) begin
-    if (power_up_q != '1) begin
-      power_up_q <= power_up_q + 2'd1;
-    end
-  end
-
-  assign powered = (power_up_q == '1);
-
   always_comb begin
-    if (!powered) begin
-      assume (!rst_ni);
-    end
     assume (timing_i.failsafe != '0);
   end
 
@@ -187,9 +182,6 @@ module ep_enc_formal
                                      '1 : GapW'(gap_age + (GapW + 1)'(1)))));
 
 `else
-
-  // the testbench holds rst_ni low from the first clock
-  assign powered = 1'b1;
 
   ep_enc_sva u_sva (
       .clk_i           (clk_i),

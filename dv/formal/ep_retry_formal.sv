@@ -114,18 +114,15 @@ module ep_retry_formal
 
 `ifdef FORMAL
 
-  logic started_q = 1'b0;
+  ep_formal_power #(
+      .ResetClocks(1)
+  ) u_power (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .powered_o()
+  );
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  // the scheduler withdraws its accepted message at most once, and the
-  // sequencer runs one armed attempt at a time
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
     if (rst_ni) begin
       assume (!withdraw_i || (owed_o && !withdraw_seen_o && !offer_take));
       assume (!arm_ready_i || !seq_armed_o);

@@ -20,7 +20,8 @@ formal:
 define FORMAL_RULE
 formal-$(1):
 	@mkdir -p $(FORMAL_BUILD)
-	cd dv/formal && sby -f --prefix $$(abspath $(FORMAL_BUILD))/$(1) $(1).sby \
+	@echo "formal $(1)"
+	@cd dv/formal && sby -f --prefix $$(abspath $(FORMAL_BUILD))/$(1) $(1).sby \
 	  > $$(abspath $(FORMAL_BUILD))/$(1).log 2>&1; \
 	  status=$$$$?; grep -h "DONE\|failed assertion\|[Uu]nreached" \
 	  $$(abspath $(FORMAL_BUILD))/$(1).log; exit $$$$status

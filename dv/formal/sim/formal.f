@@ -1,5 +1,6 @@
 -I ../../../rtl/pkg
 -F ../../../rtl/ep_bc.f
+../ep_formal_power.sv
 ../ep_enc_observer.sv
 ../ep_enc_formal.sv
 ../ep_aper_observer.sv
