@@ -4,7 +4,7 @@ import cocotb
 
 from bench import Bench, start_log_reader
 from model import Descriptor, Settings, decode_result
-from model_frames import FrameModel
+from model_host import HostModel
 from monitors import (check_late_starts, check_one_transmitter, compare_counters, compare_health, compare_log,
                       compare_results, compare_starts, schedule_entries)
 from regs import REGS
@@ -77,6 +77,8 @@ def check_end_counts(checker, scenario, model):
         before = end_count(scenario.first_rows[index])
         after = end_count(scenario.last_rows[index])
         checker.equal((after - before) & 0xFF, expected.get(index, 0) & 0xFF, f"descriptor {index}: ends")
+        if after == before:
+            continue
         bound = bounds.get(index, 1 + scenario.settings.policies[descriptor.policy].retries)
         attempts = decode_result(scenario.last_rows[index])["attempts"]
         checker.expect(attempts <= bound, f"descriptor {index}: {attempts} attempts, bound {bound}")
@@ -138,22 +140,23 @@ async def finish(scenario, clocks=6000):
 def predict(scenario, changes=(), **options):
     """The frame model for the scenario, anchored on the starts seen."""
     end_counts = {index: end_count(row) for index, row in scenario.first_rows.items()}
-    model = FrameModel(scenario.settings, scenario.descriptors, scenario.behaviours, end_counts, changes=changes,
-                       **options)
+    model = HostModel(scenario.settings, scenario.descriptors, scenario.behaviours, end_counts, changes=changes,
+                      **options)
     model.anchor(start for _, start, _ in scenario.bench.starts())
     return model
 
 
-async def verify(scenario, model, health=True, buffers=True, late=True):
+async def verify(scenario, model, health=True, buffers=True, late=True, data=True):
     """The run against the model, then the three invariants."""
     scenario.model = model
     checker = scenario.checker
     bench = scenario.bench
-    compare_starts(checker, model, bench, scenario.buffer_words)
+    compare_starts(checker, model, bench, scenario.buffer_words if data else None)
     compare_results(checker, model, scenario.last_rows)
     compare_counters(checker, model, scenario.counters)
     compare_log(checker, model, scenario.log.entries, scenario.overflow)
-    scenario.compare_data()
+    if data:
+        scenario.compare_data()
     if health:
         await compare_health(checker, model, scenario.host)
     check_one_transmitter(checker, bench)
@@ -169,12 +172,14 @@ async def verify(scenario, model, health=True, buffers=True, late=True):
     scenario.dump()
 
 
-async def check_run(scenario, pushes=(), changes=(), unasked=(), **options):
+async def check_run(scenario, pushes=(), changes=(), unasked=(), rows=(), **options):
     """Collect the run, predict it with the frame model and verify it."""
     await scenario.collect()
     model = predict(scenario, changes=changes)
     for time, index in pushes:
         model.push(time, index)
+    for time, index, descriptor in rows:
+        model.write_row(time, index, descriptor)
     for mid, word, bus in unasked:
         model.unasked_response(mid, word, bus)
     model.run_schedule(scenario.lists, scenario.ticks, scenario.frames)
@@ -206,11 +211,12 @@ async def drive_ticks(bench, cycles):
     bench.sync_off()
 
 
-async def begin_ticks(scenario, sync_cycles, aperiodic=False, start_time=None, enable=True):
+async def begin_ticks(scenario, sync_cycles, aperiodic=False, start_time=None, enable=True, reader=True):
     """Program the registers, enable and drive ticks in the given cycles."""
     bench = scenario.bench
     await scenario.program(start_time=bench.now() if start_time is None else start_time)
-    scenario.reader = start_log_reader(bench, scenario.log)
+    if reader:
+        scenario.reader = start_log_reader(bench, scenario.log)
     scenario.enabled_at = await bench.enable(aperiodic=aperiodic, on=enable)
     scenario.ticks = [cycle + 1 for cycle in sync_cycles]
     scenario.frames = len(sync_cycles)
