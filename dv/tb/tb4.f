@@ -1,0 +1,4 @@
+-I ../../rtl/pkg
+-F ../../rtl/ep_bc.f
+tb_ep_bc_lane.sv
+tb_ep_bc4.sv
