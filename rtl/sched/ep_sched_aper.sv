@@ -48,6 +48,7 @@ module ep_sched_aper
   logic [QueuePtrW-1:0] head_ptr_q;
   logic [AperCountW-1:0] count_q;
   logic [QueuePtrW-1:0] tail_ptr;
+  logic [AperCountW-1:0] flushed_count;
   logic [QueuePtrW-1:0] distance[AperDepth];
   logic push;
 
@@ -88,6 +89,9 @@ module ep_sched_aper
           !((distance[slot] == '0) && (head_state_q == HEAD_FLIGHT))) begin
         flushed_d[slot] = 1'b1;
       end
+    end
+    if (head_pop_i) begin
+      flushed_d[head_ptr_q] = 1'b0;
     end
     if (push) begin
       flushed_d[tail_ptr] = 1'b0;
@@ -251,7 +255,15 @@ module ep_sched_aper
     end
   end
 
-  assign count_o = count_q;
+  // flushed entries waiting for their skip are no longer queued
+  always_comb begin
+    flushed_count = '0;
+    for (int unsigned slot = 0; slot < AperDepth; slot++) begin
+      flushed_count = flushed_count + AperCountW'(flushed_q[slot]);
+    end
+  end
+
+  assign count_o = count_q - flushed_count;
   assign head_fetch_o = (head_state_q == HEAD_FETCH);
   assign head_index_o = entries_q[head_ptr_q];
   assign head_snap_o = head_snap_q;
@@ -263,6 +275,7 @@ module ep_sched_aper
       ((head_state_q inside {HEAD_EMPTY, HEAD_FETCH, HEAD_SPAN}) ||
        ((head_state_q == HEAD_READY) && (settle_q != 2'd2)));
 
+  `EP_ASSERT(FlushedWithinQueue_A, flushed_count <= count_q)
   `EP_ASSERT(QueueNotOver_A, count_q <= AperCountW'(AperDepth))
   `EP_ASSERT(NoPushWhenFull_A, push_valid_i |-> push_ready_o)
   `EP_ASSERT(PopOnlyHead_A, head_pop_i |-> (head_state_q inside {HEAD_OFFERED, HEAD_FLIGHT}))
