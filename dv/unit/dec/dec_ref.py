@@ -1,0 +1,269 @@
+"""Reference decoder: expected decoder outputs for a list of pin changes.
+
+It decodes the exact crossing times rather than clock samples, so it stays
+exact at the full jitter limit, and it states every time point as the chip
+time of the cycle in which a level is first present at the pins.
+"""
+
+from bisect import bisect_right
+from dataclasses import dataclass
+import math
+
+from line import CLOCK_PS, HALF_BIT, HIGH, IDLE, LOW, odd_parity
+
+# decoder rules from the interface specification
+GLITCH_CLOCKS = 4
+SYNC_HALF_MIN = 76
+BLANK_TAIL = 64
+DECISION_CLOCKS = 193
+RESPONSE_END_CLOCKS = 19
+WORD_END = 1184
+BIT_START = 96
+
+# fixed latencies the decoder states for its outputs
+INPUT_LATENCY = 6
+CONFIRM_DELAY = 82
+END_DELAY = 2
+
+LEVELS = {(1, 0): HIGH, (0, 1): LOW, (0, 0): IDLE}
+
+# half-bit slots counted from the mid-sync crossing
+FIRST_BIT_SLOT = 3
+END_SLOT = 37
+NEXT_SYNC_SLOT = 40
+
+
+@dataclass
+class ExpectedWord:
+    tag: int
+    command: bool
+    data: int | None
+    # 1 required, 0 required, None either
+    manchester: int | None
+    parity: int | None
+    bit_count: int | None
+    contiguous: int
+    full_length: bool
+
+
+@dataclass
+class Activity:
+    onset: int
+    idle: int | None
+    synced: bool
+    first_mid_sync: int | None
+
+
+class Clock:
+    """Maps picoseconds to clocks and pin cycles from one observed edge."""
+
+    def __init__(self, edge_ps, time_after_edge):
+        self.edge_ps = edge_ps
+        self.time_after_edge = time_after_edge
+
+    def clocks(self, time_ps):
+        return (time_ps - self.edge_ps) / CLOCK_PS
+
+    def cycle(self, clocks):
+        return self.time_after_edge + math.floor(clocks)
+
+
+class Reference:
+    def __init__(self, events, clock):
+        self.clock = clock
+        self.runs = self._line(events)
+        self.starts = [start for start, _ in self.runs]
+        self.words = []
+        self.activities = []
+        index = 0
+        while index < len(self.runs):
+            if self.runs[index][1] == IDLE:
+                index += 1
+            else:
+                index = self._activity(index)
+
+    # runs of (start in clocks, level), blanked and without glitches
+    def _line(self, events):
+        runs = []
+        blanks = []
+        blank_start = None
+        for time_ps, kind, value in events:
+            clocks = self.clock.clocks(time_ps)
+            if kind == "pins":
+                runs.append((clocks, LEVELS[value]))
+            elif value:
+                blank_start = clocks
+            else:
+                blanks.append((blank_start, clocks + BLANK_TAIL))
+        for start, end in blanks:
+            runs = self._blank(runs, start, end)
+
+        out = []
+        for index, (start, level) in enumerate(runs):
+            following = runs[index + 1][0] if index + 1 < len(runs) else None
+            if out and following is not None and following - start < GLITCH_CLOCKS:
+                continue
+            if out and out[-1][1] == level:
+                continue
+            out.append((start, level))
+        return out
+
+    @staticmethod
+    def _blank(runs, start, end):
+        before = [run for run in runs if run[0] < start]
+        inside = [run for run in runs if start <= run[0] <= end]
+        after = [run for run in runs if run[0] > end]
+        level_at_end = inside[-1][1] if inside else (before[-1][1] if before else IDLE)
+        out = before + [(start, IDLE)]
+        if level_at_end != IDLE:
+            out.append((end, level_at_end))
+        return out + after
+
+    def _index(self, clocks):
+        return bisect_right(self.starts, clocks) - 1
+
+    def _length(self, index):
+        if index + 1 < len(self.runs):
+            return self.runs[index + 1][0] - self.runs[index][0]
+        return math.inf
+
+    def _sync_at(self, index):
+        """Mid-sync time when runs index and index + 1 form a sync."""
+        if index < 0 or index + 1 >= len(self.runs):
+            return None
+        first = self.runs[index][1]
+        second = self.runs[index + 1][1]
+        if IDLE in (first, second) or first == second:
+            return None
+        if min(self._length(index), self._length(index + 1)) < SYNC_HALF_MIN:
+            return None
+        return self.runs[index + 1][0]
+
+    def _first_sync(self, index):
+        while index < len(self.runs) and self.runs[index][1] != IDLE:
+            mid_sync = self._sync_at(index)
+            if mid_sync is not None:
+                return mid_sync
+            index += 1
+        return None
+
+    def _slots(self, mid_sync):
+        """Line level of each half-bit slot after the mid-sync crossing. Every
+        crossing lies within 16 clocks of its nominal place, so rounding its
+        distance from the mid-sync crossing names its slot."""
+        slots = [None] * (NEXT_SYNC_SLOT + 3)
+        index = self._index(mid_sync)
+        level = self.runs[index][1]
+        slot = 0
+        index += 1
+        while slot < len(slots):
+            if index < len(self.runs):
+                start, following = self.runs[index]
+                boundary = round((start - mid_sync) / HALF_BIT)
+            else:
+                boundary = len(slots)
+            while slot < min(boundary, len(slots)):
+                slots[slot] = level
+                slot += 1
+            if index < len(self.runs):
+                level = following
+                index += 1
+        return slots
+
+    def _activity(self, index):
+        """Decodes from an onset up to the next idle run."""
+        onset = self.runs[index][0]
+        first_mid_sync = None
+        mid_sync = self._first_sync(index)
+        contiguous = 0
+        position = onset
+        while mid_sync is not None:
+            if first_mid_sync is None:
+                first_mid_sync = mid_sync
+            slots = self._slots(mid_sync)
+            word = self._word(mid_sync, slots, contiguous)
+            self.words.append(word)
+            position = mid_sync
+            if not word.full_length and word.bit_count == 1 and IDLE in slots[:END_SLOT]:
+                break
+            position = mid_sync + WORD_END
+            if slots[END_SLOT] == IDLE:
+                break
+            following = self._contiguous_sync(mid_sync, slots)
+            if following is not None:
+                mid_sync, contiguous = following, 1
+            else:
+                mid_sync, contiguous = self._first_sync(self._index(position)), 0
+        index = self._index(position)
+        while index < len(self.runs) and self.runs[index][1] != IDLE:
+            index += 1
+        idle = self.runs[index][0] if index < len(self.runs) else None
+        self.activities.append(Activity(
+            onset=self.clock.cycle(onset),
+            idle=None if idle is None else self.clock.cycle(idle),
+            synced=first_mid_sync is not None,
+            first_mid_sync=None if first_mid_sync is None else self.clock.cycle(first_mid_sync),
+        ))
+        return index
+
+    def _contiguous_sync(self, mid_sync, slots):
+        first = slots[END_SLOT]
+        second = slots[NEXT_SYNC_SLOT]
+        if first == IDLE or second == IDLE or first == second:
+            return None
+        if any(level != first for level in slots[END_SLOT:NEXT_SYNC_SLOT]):
+            return None
+        if any(level != second for level in slots[NEXT_SYNC_SLOT:]):
+            return None
+        index = self._index(mid_sync + WORD_END + 3 * HALF_BIT + 16)
+        return self.runs[index][0]
+
+    def _word(self, mid_sync, slots, contiguous):
+        command = self.runs[self._index(mid_sync) - 1][1] == HIGH
+        values = []
+        manchester = 0
+        short = False
+        for bit in range(17):
+            first = slots[FIRST_BIT_SLOT + 2 * bit]
+            second = slots[FIRST_BIT_SLOT + 2 * bit + 1]
+            if IDLE in (first, second):
+                short = True
+                break
+            if first == second:
+                manchester = 1
+                values.append(None)
+            else:
+                values.append(1 if first == HIGH else 0)
+
+        long_word = (not short and slots[END_SLOT] != IDLE
+                     and self._contiguous_sync(mid_sync, slots) is None)
+
+        data = None
+        parity = None
+        if not short and not manchester:
+            data = 0
+            for value in values[:16]:
+                data = (data << 1) | value
+            parity = int(values[16] != odd_parity(data))
+
+        if short or long_word:
+            bit_count = 1
+        elif manchester:
+            bit_count = None
+        else:
+            bit_count = 0
+        if (short or long_word) and not manchester:
+            manchester = None
+        if manchester or short or long_word or parity:
+            data = None
+
+        return ExpectedWord(
+            tag=self.clock.cycle(mid_sync),
+            command=command,
+            data=data,
+            manchester=manchester,
+            parity=parity,
+            bit_count=bit_count,
+            contiguous=contiguous,
+            full_length=not short and not long_word,
+        )
