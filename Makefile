@@ -5,8 +5,10 @@ export SEED
 
 include tools/tools.mk
 include dv/top.mk
+include dv/sched.mk
 include dv/unit/dec/dec.mk
 include dv/model/model.mk
+include dv/formal/formal.mk
 
 RTL_FILES := rtl/ep_bc.f
 SRAM_MODEL := $(IHP_SRAM)/verilog/$(SRAM_MACRO).v
@@ -30,7 +32,15 @@ lint-synth:
 elab:
 	$(ELAB_CMD)
 
-test: test-dec test-top
+# every test module runs, in parallel; the summary fails on any failure or missing result
+TEST_TARGETS = test-dec $(TOP_TARGETS) $(SCHED_TARGETS) $(CORNERS_TARGETS)
+TEST_SUMMARY := build/test-summary.txt
+
+test:
+	@mkdir -p build && rm -f $(TEST_SUMMARY)
+	@EP_TEST_SUMMARY=$(CURDIR)/$(TEST_SUMMARY) $(MAKE) --no-print-directory -k -j$(NPROC) \
+	  --output-sync=target $(TEST_TARGETS) || true
+	@python3 dv/summarize.py $(TEST_SUMMARY) $(words $(TEST_TARGETS))
 
 synth:
 	mkdir -p $(SYNTH_DIR)

@@ -3,6 +3,7 @@
 
 Tests named in dv/known_failures.txt are reported but do not fail the run.
 """
+import os
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -21,12 +22,21 @@ def known_failures():
     return names
 
 
+def tally(results, passed, failed, known_failed):
+    """Append this module's counts to the run's summary file, when one is named."""
+    summary = os.environ.get("EP_TEST_SUMMARY")
+    if summary:
+        with open(summary, "a") as handle:
+            handle.write(f"{results.parent} {passed} {failed} {known_failed}\n")
+
+
 def main():
     results = Path(sys.argv[1])
     log = Path(sys.argv[2]) if len(sys.argv) > 2 else None
     sim_status = int(sys.argv[3]) if len(sys.argv) > 3 else 0
     if not results.exists():
         print(f"FAIL: no results file {results}")
+        tally(results, 0, 1, 0)
         if log and log.exists():
             print("".join(log.read_text(errors="replace").splitlines(True)[-40:]))
         return 1
@@ -50,6 +60,7 @@ def main():
     total = passed + failed + known_failed
     if total == 0:
         print("FAIL: the results file holds no test")
+        tally(results, 0, 1, 0)
         return 1
     if sim_status != 0:
         # an assertion or $error in the design ends the simulator non-zero
@@ -59,6 +70,7 @@ def main():
             print("\n".join(errors[:20]))
         failed += 1
     print(f"{passed} passed, {failed} failed")
+    tally(results, passed, failed, known_failed)
     if known_failed:
         print(f"{known_failed} known failures, listed in the README")
     return 1 if failed else 0
