@@ -42,6 +42,7 @@ module ep_aper_formal
   logic head_pending;
 
   logic [AperCountW-1:0] count_model;
+  logic [AperCountW-1:0] queued_model;
   logic [AperCountW-1:0] ahead;
   desc_index_t tracked_index;
   logic tracked_flushed;
@@ -83,33 +84,33 @@ module ep_aper_formal
   );
 
   ep_aper_observer u_observer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_valid_i (push_valid_i),
-      .push_ready_i (push_ready_o),
-      .push_index_i (push_index_i),
-      .flush_i      (flush_i),
-      .head_take_i  (head_take_i),
-      .head_fly_i   (head_fly_i),
-      .head_pop_i   (head_pop_i),
-      .head_return_i(head_return_i),
-      .pick_i       (pick_i),
-      .offered_o    (offered_o),
-      .flight_o     (flight_o),
-      .count_o      (count_model),
-      .tracking_o   (tracking_o),
-      .ahead_o      (ahead),
-      .index_o      (tracked_index),
-      .flushed_o    (tracked_flushed)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_valid_i  (push_valid_i),
+      .push_ready_i  (push_ready_o),
+      .push_index_i  (push_index_i),
+      .flush_i       (flush_i),
+      .head_take_i   (head_take_i),
+      .head_fly_i    (head_fly_i),
+      .head_pop_i    (head_pop_i),
+      .head_return_i (head_return_i),
+      .head_flushed_i(head_flushed),
+      .pick_i        (pick_i),
+      .offered_o     (offered_o),
+      .flight_o      (flight_o),
+      .count_o       (count_model),
+      .queued_o      (queued_model),
+      .tracking_o    (tracking_o),
+      .ahead_o       (ahead),
+      .index_o       (tracked_index),
+      .flushed_o     (tracked_flushed)
   );
 
   assign at_head = tracking_o && (ahead == '0);
 
 `ifdef FORMAL
 
-  ep_formal_power #(
-      .ResetClocks(1)
-  ) u_power (
+  ep_formal_power u_power (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .powered_o()
@@ -126,20 +127,27 @@ module ep_aper_formal
     end
   end
 
-  // queue size
+  // queue size; flushed entries waiting for their skip still hold a slot
+  // but are no longer counted as queued
+`ifndef APER_FULL
   aper_count_bound :
-  assert property (@(posedge clk_i) !rst_ni || (count <= AperCountW'(AperDepth)));
-  aper_count_exact :
   assert property (@(posedge clk_i)
-      !rst_ni || ((count == count_model) && (push_ready_o == (count_model < AperCountW'(AperDepth)))));
+      !rst_ni || ((count_model <= AperCountW'(AperDepth)) && (count <= count_model)));
+  aper_status_count :
+  assert property (@(posedge clk_i) !rst_ni || (count == queued_model));
   aper_no_pop_empty :
-  assert property (@(posedge clk_i) !(rst_ni && head_pop_i) || (count != '0));
+  assert property (@(posedge clk_i) !(rst_ni && head_pop_i) || (count_model != '0));
+`else
+  // a push is refused only when the queue holds 16 queued entries
+  aper_full_refused :
+  assert property (@(posedge clk_i) !rst_ni || (push_ready_o == (count < AperCountW'(AperDepth))));
+`endif
 
   // the followed entry stays queued, comes to the head in push order with
   // its own index, and is skipped exactly when a flush came after its push
   // while it was not accepted
   aper_entry_kept :
-  assert property (@(posedge clk_i) !(rst_ni && tracking_o) || (ahead < count));
+  assert property (@(posedge clk_i) !(rst_ni && tracking_o) || (ahead < count_model));
   aper_entry_order :
   assert property (@(posedge clk_i) !(rst_ni && at_head) || (head_index == tracked_index));
   aper_entry_flush :
@@ -151,7 +159,7 @@ module ep_aper_formal
   cover property (@(posedge clk_i) rst_ni && !push_ready_o);
   aper_order_seen :
   cover property (@(posedge clk_i) rst_ni && at_head && head_pop_i && (ahead == '0)
-      && (count > AperCountW'(1)));
+      && (count_model > AperCountW'(1)));
   aper_flush_seen :
   cover property (@(posedge clk_i) rst_ni && at_head && head_take_i && tracked_flushed);
 
@@ -167,7 +175,24 @@ module ep_aper_formal
   assert property (@(posedge clk_i)
       !rst_ni || ((offered_o == (u_aper.head_state_q == HEAD_OFFERED)) &&
                   (flight_o == (u_aper.head_state_q == HEAD_FLIGHT)) &&
-                  ((u_aper.head_state_q == HEAD_EMPTY) || (count != '0))));
+                  ((u_aper.head_state_q == HEAD_EMPTY) || (count_model != '0)) &&
+                  (count_model == u_aper.count_q)));
+  logic outside_clear;
+  logic [$clog2(AperDepth)-1:0] distance;
+
+  always_comb begin
+    outside_clear = 1'b1;
+    for (int unsigned slot = 0; slot < AperDepth; slot++) begin
+      distance = ($clog2(AperDepth))'(slot) - u_aper.head_ptr_q;
+      if ((AperCountW'(distance) >= u_aper.count_q) && u_aper.flushed_q[slot]) begin
+        outside_clear = 1'b0;
+      end
+    end
+  end
+
+  aper_flushed_inside :
+  assert property (@(posedge clk_i) !rst_ni || outside_clear);
+
   aper_tracked_slot :
   assert property (@(posedge clk_i)
       !(rst_ni && tracking_o) || ((u_aper.entries_q[tracked_slot] == tracked_index) &&
@@ -183,6 +208,8 @@ module ep_aper_formal
       .push_index_i  (push_index_i),
       .flush_i       (flush_i),
       .count_i       (count),
+      .occupancy_i   (count_model),
+      .queued_i      (queued_model),
       .head_index_i  (head_index),
       .head_kind_i   (head_kind),
       .head_flushed_i(head_flushed),

@@ -11,10 +11,12 @@ module ep_aper_observer
     input  logic                         head_fly_i,
     input  logic                         head_pop_i,
     input  logic                         head_return_i,
+    input  logic                         head_flushed_i,
     input  logic                         pick_i,
     output logic                         offered_o,
     output logic                         flight_o,
     output logic        [AperCountW-1:0] count_o,
+    output logic        [AperCountW-1:0] queued_o,
     output logic                         tracking_o,
     output logic        [AperCountW-1:0] ahead_o,
     output desc_index_t                  index_o,
@@ -25,6 +27,9 @@ module ep_aper_observer
   logic offered_q;
   logic flight_q;
   logic [AperCountW-1:0] count_q;
+  logic [AperCountW-1:0] queued_q;
+  logic [AperCountW-1:0] queued_kept;
+  logic head_kept;
   logic tracking_q;
   logic [AperCountW-1:0] ahead_q;
   desc_index_t index_q;
@@ -32,6 +37,10 @@ module ep_aper_observer
   logic at_head;
 
   assign push = push_valid_i && push_ready_i;
+
+  // entries not yet ended by a flush; a flush spares the head in flight
+  assign head_kept = !head_flushed_i && (!flush_i || flight_q);
+  assign queued_kept = flush_i ? AperCountW'(flight_q && !head_flushed_i) : queued_q;
   assign at_head = tracking_q && (ahead_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -39,6 +48,7 @@ module ep_aper_observer
       offered_q <= 1'b0;
       flight_q <= 1'b0;
       count_q <= '0;
+      queued_q <= '0;
       tracking_q <= 1'b0;
       ahead_q <= '0;
       index_q <= '0;
@@ -56,7 +66,8 @@ module ep_aper_observer
         flight_q <= 1'b0;
       end
 
-      count_q <= count_q + AperCountW'(push) - AperCountW'(head_pop_i);
+      count_q  <= count_q + AperCountW'(push) - AperCountW'(head_pop_i);
+      queued_q <= queued_kept + AperCountW'(push) - AperCountW'(head_pop_i && head_kept);
 
       // one entry followed from its push to its pop
       if (tracking_q) begin
@@ -79,6 +90,7 @@ module ep_aper_observer
   assign offered_o = offered_q;
   assign flight_o = flight_q;
   assign count_o = count_q;
+  assign queued_o = queued_q;
   assign tracking_o = tracking_q;
   assign ahead_o = ahead_q;
   assign index_o = index_q;

@@ -117,9 +117,7 @@ module ep_arb_formal
 
   logic powered;
 
-  ep_formal_power #(
-      .ResetClocks(1)
-  ) u_power (
+  ep_formal_power u_power (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .powered_o(powered)

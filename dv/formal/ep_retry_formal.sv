@@ -114,9 +114,7 @@ module ep_retry_formal
 
 `ifdef FORMAL
 
-  ep_formal_power #(
-      .ResetClocks(1)
-  ) u_power (
+  ep_formal_power u_power (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .powered_o()

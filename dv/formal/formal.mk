@@ -1,7 +1,7 @@
 # formal proofs and their concurrent twins, included from the repository root
 
 FORMAL_BUILD := build/formal
-FORMAL_PROOFS := enc aper arb retry
+FORMAL_PROOFS := enc aper arb retry log
 FORMAL_SEED ?= $(if $(SEED),$(SEED),1)
 FORMAL_RUN = $(if $(SIM_RUN),$(SIM_RUN),tools/cocotb-run.sh)
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS)) formal-sva

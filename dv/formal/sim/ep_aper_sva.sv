@@ -10,6 +10,8 @@ module ep_aper_sva
     input desc_index_t                  push_index_i,
     input logic                         flush_i,
     input logic        [AperCountW-1:0] count_i,
+    input logic        [AperCountW-1:0] occupancy_i,
+    input logic        [AperCountW-1:0] queued_i,
     input desc_index_t                  head_index_i,
     input offer_e                       head_kind_i,
     input logic                         head_flushed_i,
@@ -21,13 +23,16 @@ module ep_aper_sva
   logic push;
   assign push = push_valid_i && push_ready_i;
 
-  // queue size
-  `EP_ASSERT(AperCountBound_A, count_i <= AperCountW'(AperDepth))
-  `EP_ASSERT(AperFullRefused_A, !push_ready_i |-> count_i == AperCountW'(AperDepth))
-  `EP_ASSERT(AperCountUp_A, push && !head_pop_i |=> count_i == $past(count_i) + 1'b1)
-  `EP_ASSERT(AperCountDown_A, head_pop_i && !push |=> count_i == $past(count_i) - 1'b1)
-  `EP_ASSERT(AperCountKept_A, push == head_pop_i |=> $stable(count_i))
-  `EP_ASSERT(AperNoPopEmpty_A, head_pop_i |-> count_i != '0)
+  // queue size; flushed entries waiting for their skip still hold a slot
+  // but are no longer counted as queued
+  `EP_ASSERT(AperCountBound_A, (count_i <= AperCountW'(AperDepth)) && (count_i <= occupancy_i))
+  `EP_ASSERT(AperStatusCount_A, count_i == queued_i)
+  `EP_ASSERT(AperNoPopEmpty_A, head_pop_i |-> occupancy_i != '0)
+
+  // a push is refused only when the queue holds 16 queued entries; checked
+  // where either side changes, so a lasting mismatch is reported once
+  `EP_ASSERT(AperFullRefused_A, $changed({push_ready_i, count_i})
+                                |-> push_ready_i == (count_i < AperCountW'(AperDepth)))
 
   // every accepted push leaves the head in push order with its own index
   property entry_order_p;
@@ -37,7 +42,7 @@ module ep_aper_sva
     (push,
     index = push_index_i
     ,
-    ahead = count_i - AperCountW'(head_pop_i)
+    ahead = occupancy_i - AperCountW'(head_pop_i)
     ) |=> (!(head_pop_i && (ahead == '0)),
     ahead = ahead - AperCountW'(head_pop_i)
     ) [* 0: $] ##1
@@ -51,7 +56,7 @@ module ep_aper_sva
     ;
     logic flushed;
     (push,
-    ahead = count_i - AperCountW'(head_pop_i)
+    ahead = occupancy_i - AperCountW'(head_pop_i)
     ,
     flushed = 1'b0
     ) |=> (!(head_pop_i && (ahead == '0)) &&

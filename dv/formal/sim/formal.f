@@ -9,6 +9,8 @@
 ../ep_arb_formal.sv
 ../ep_retry_observer.sv
 ../ep_retry_formal.sv
+../ep_log_observer.sv
+../ep_log_formal.sv
 ep_enc_sva.sv
 ep_enc_bench.sv
 ep_aper_sva.sv
@@ -17,4 +19,6 @@ ep_arb_sva.sv
 ep_arb_bench.sv
 ep_retry_sva.sv
 ep_retry_bench.sv
+ep_log_sva.sv
+ep_log_bench.sv
 tb_formal.sv

@@ -87,4 +87,18 @@ module tb_formal;
       .aborts_o  (retry_aborts)
   );
 
+  logic [31:0] log_entries;
+  logic [31:0] log_drops;
+  logic [31:0] log_wraps;
+  logic [31:0] log_restarts;
+
+  ep_log_bench u_log_bench (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .entries_o (log_entries),
+      .drops_o   (log_drops),
+      .wraps_o   (log_wraps),
+      .restarts_o(log_restarts)
+  );
+
 endmodule

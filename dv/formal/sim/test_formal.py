@@ -25,6 +25,10 @@ async def random_traffic(dut):
         "retry last permitted attempts": dut.retry_last.value.to_unsigned(),
         "retry requeued withdrawals": dut.retry_requeues.value.to_unsigned(),
         "retry aborted attempts": dut.retry_aborts.value.to_unsigned(),
+        "log entries": dut.log_entries.value.to_unsigned(),
+        "log entries dropped by a full ring": dut.log_drops.value.to_unsigned(),
+        "log write index wraps": dut.log_wraps.value.to_unsigned(),
+        "log restarts during an entry": dut.log_restarts.value.to_unsigned(),
     }
     for name, count in reached.items():
         dut._log.info("%s: %d", name, count)

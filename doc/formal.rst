@@ -1,0 +1,164 @@
+Formal proofs
+=============
+
+Five blocks carry rules that simulation reaches too rarely to trust: the
+Manchester encoder, the scheduler's aperiodic queue, the message RAM arbiter,
+the retry engine and the event log writer. Each is proved on its own with
+SymbiYosys, and each property is written a second time as concurrent SVA and
+checked in the simulator under random traffic.
+
+Harnesses
+---------
+
+A harness module in ``dv/formal`` instantiates one unit and an observer. The
+observer is plain RTL that computes, from the unit's ports alone, the
+reference values a property needs (the fail-safe limit taken with the first
+word, the age of the last gap reference, one followed queue entry, the
+content of one followed RAM row, the end report still owed for a message).
+Every property is a clocked ``assert property`` of one expression, because
+that is what the proof front end accepts. Cover statements show that each
+checked case is reachable.
+
+The proofs run k-induction with the smtbmc engine and Yices. Where the
+property alone is not inductive, the harness adds strengthening lemmas that
+tie the observer to the unit's own registers. The lemmas are assertions too
+and are proved in the same run, so they add no assumption. They name internal
+registers and state codes of the unit and must follow it when the unit
+changes.
+
+The RAM arbiter is proved with a model of the RAM macro that keeps one row,
+chosen freely by the proof and then held, and returns arbitrary data for every
+other row. The real macro is left out because the proof only needs one row to
+show that data reaches its requester.
+
+Assumptions
+-----------
+
+Inputs not named here are free in every cycle. Reset is low in the first
+clock, and in the first three for the encoder, whose reset passes the reset
+synchronizer.
+
+=========== ===================================================================
+Unit        Assumed of the neighbours
+=========== ===================================================================
+encoder     ``FAILSAFE`` is at least 1 (the register holds at least 43,520)
+queue       the scheduler takes the head only while ``head_go`` is high and no
+            offer is open, accepts it only while offered, pops it only while
+            offered or in flight, returns it only from flight, gives at most
+            one of these three per cycle, and captures only while asked to
+arbiter     none besides the followed row staying the same
+retry       the scheduler withdraws an accepted message at most once; the
+            sequencer is ready only when idle, starts an attempt at most once,
+            reports an end only for an armed attempt, and answers an abort
+            only before a start
+log writer  ``LOG_SIZE`` is 4 to 9; the ring settings change only in the
+            cycle after a restart; the host moves its read index only forward
+            over written entries; a grant comes only with a request
+=========== ===================================================================
+
+Properties and results
+----------------------
+
+The table gives the result of the last ``make formal``. "Proved" means
+k-induction closed at the stated depth, which is an unbounded proof. No
+property is bounded only.
+
+========================= ========== ======================================== =================
+Property                  Unit       Rule                                     Result
+========================= ========== ======================================== =================
+enc_never_both_high       encoder    ``tx_p`` and ``tx_n`` never both high    proved, k = 8
+enc_idle_when_inhibited   encoder    both pins low while ``tx_inh`` is high   proved, k = 8
+enc_failsafe_bound        encoder    active no longer than the ``FAILSAFE``   proved, k = 8
+                                     taken with the first word
+enc_start_from_idle       encoder    a start follows an idle cycle            proved, k = 8
+enc_start_when_armed      encoder    a start needs a first word that was      proved, k = 8
+                                     neither aborted nor dropped by a trip
+enc_start_not_held        encoder    no start in the cycle after ``hold``     proved, k = 8
+enc_start_after_gap       encoder    a start comes at least ``GAP`` clocks    proved, k = 8
+                                     after the last gap reference
+aper_count_bound          queue      at most 16 entries, ``APER_STATUS`` not  proved, k = 4
+                                     above them
+aper_status_count         queue      ``APER_STATUS`` counts the entries not   proved, k = 4
+                                     ended by a flush
+aper_no_pop_empty         queue      no pop from an empty queue               proved, k = 4
+aper_entry_kept           queue      an entry stays queued until its pop      proved, k = 4
+aper_entry_order          queue      an entry reaches the head in push order  proved, k = 4
+                                     with its own index
+aper_entry_flush          queue      an entry is a skip exactly when a flush  proved, k = 4
+                                     came after its push while it was not
+                                     accepted
+aper_full_refused         queue      a push is refused only when              failed at step 18
+                                     ``APER_STATUS`` reads 16
+arb_one_grant             arbiter    at most one grant per cycle              proved, k = 4
+arb_grant_to_requester    arbiter    a grant only to a requester              proved, k = 4
+arb_no_idle               arbiter    a cycle with a request grants one        proved, k = 4
+arb_host_wait             arbiter    the host waits at most two cycles        proved, k = 4
+arb_block_wait            arbiter    the block class waits at most two cycles proved, k = 4
+arb_read_return           arbiter    every read is answered once, to its own  proved, k = 4
+                                     requester, two cycles after its grant
+arb_read_data             arbiter    a read returns the bytes last written    proved, k = 4
+                                     through the arbiter
+retry_end_owed            retry      no end report without an accepted offer  proved, k = 6
+retry_offer_after_end     retry      no new offer before the end report, or   proved, k = 6
+                                     the requeue, of the last one
+retry_arm_bound           retry      at most 1 + retries attempts are armed   proved, k = 6
+retry_attempts_reported   retry      the end report counts the attempts that  proved, k = 6
+                                     started
+retry_started_once        retry      ``started`` once per message             proved, k = 6
+retry_withdrawn_unstarted retry      a started message is never withdrawn     proved, k = 6
+log_rows_before_index     log writer ``LOG_WR_INDEX`` moves by one, only      proved, k = 6
+                                     after row 0 and then row 1 are written
+log_row_slot              log writer rows go only to the entry at the write   proved, k = 6
+                                     index
+log_no_overrun            log writer the write index never runs onto the read proved, k = 6
+                                     index
+========================= ========== ======================================== =================
+
+The failing property is checked in its own task (``aper_full``), so that it
+does not hide the others. Its counterexample: 13 entries are pushed while the
+head has been accepted, ``FLUSH`` marks the 12 entries behind the head, and 4
+more are pushed. ``APER_STATUS`` reads 5, yet ``push_ready`` is low because
+the flushed entries still hold their slots until their skips pass the retry
+engine, so the next push is refused with SLVERR. The interface specification
+counts only unflushed entries as queued and refuses a push only to a full
+queue.
+
+Concurrent twins
+----------------
+
+Without ``FORMAL`` each harness instantiates a checker from ``dv/formal/sim``
+in place of the proof statements. The checkers state the same rules as
+concurrent SVA, with implications, ``until``, ``$past`` and local variables
+where the rule has a temporal form (the fail-safe count, the order of every
+queued entry, the attempts of every message), and read the observer where it
+supplies the reference value. The testbench ``tb_formal`` drives all five
+harnesses at once with random traffic that keeps the assumptions above,
+resets the block now and then, and runs 400,000 clocks. Its cocotb test fails
+on any assertion and when one of the counted cases (fail-safe trips, aborts,
+starts after a hold, a full queue, flushed heads, returned heads, ring wraps,
+host waits, reads of a fully written row, retries up to the last permitted
+attempt, requeued withdrawals, aborted attempts, log drops and restarts during
+an entry) was not reached. In the last run every case was reached and only
+``AperFullRefused_A``, the twin of ``aper_full_refused``, failed.
+
+Running
+-------
+
+``make formal`` runs every proof task and then the twins, and fails when a
+proof fails or stays undecided or the simulation fails. ``make formal-enc``,
+``formal-aper``, ``formal-arb``, ``formal-retry``, ``formal-log`` and
+``formal-sva`` run one part. Work folders and logs go to ``build/formal``.
+The whole target took under a minute on an 8-core machine.
+
+Not covered
+-----------
+
+The proofs are safety properties. That a message eventually ends, or that a
+queued entry eventually leaves the queue, depends on the sequencer and the
+scheduler and is not proved. The encoder proof does not check the start
+against its target frame time, nor the Manchester levels of the words. The
+queue proof leaves out the fit check and the fit timeout. The retry proof does
+not check the bus chosen for each attempt, the ping-pong buffer or the health
+events. The log proof does not check the content of the rows or that every
+accepted event is written or counted in ``LOG_OVERFLOW``. The decoder, the
+sequencer, the health table and the descriptor commit have no proof.
