@@ -104,6 +104,10 @@ retry_offer_after_end     retry      no new offer before the end report, or   pr
 retry_arm_bound           retry      at most 1 + retries attempts are armed   proved, k = 6
 retry_attempts_reported   retry      the end report counts the attempts that  proved, k = 6
                                      started
+retry_bus_choice          retry      a forced bus holds for every attempt;    proved, k = 6
+                                     otherwise each retry takes the other
+                                     bus, except a first retry under
+                                     same-bus-first
 retry_started_once        retry      ``started`` once per message             proved, k = 6
 retry_withdrawn_unstarted retry      a started message is never withdrawn     proved, k = 6
 log_rows_before_index     log writer ``LOG_WR_INDEX`` moves by one, only      proved, k = 6
@@ -158,7 +162,7 @@ queued entry eventually leaves the queue, depends on the sequencer and the
 scheduler and is not proved. The encoder proof does not check the start
 against its target frame time, nor the Manchester levels of the words. The
 queue proof leaves out the fit check and the fit timeout. The retry proof does
-not check the bus chosen for each attempt, the ping-pong buffer or the health
-events. The log proof does not check the content of the rows or that every
+not check the first bus against the health table, the ping-pong buffer or the
+health events. The log proof does not check the content of the rows or that every
 accepted event is written or counted in ``LOG_OVERFLOW``. The decoder, the
 sequencer, the health table and the descriptor commit have no proof.

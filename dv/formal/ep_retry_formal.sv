@@ -81,6 +81,8 @@ module ep_retry_formal
   logic [3:0] arms;
   logic [3:0] starts;
   logic message_started;
+  logic bus_checked;
+  logic bus_expected;
 
   assign offer_take = offer_valid_i && offer_ready_o;
   assign arm_take   = arm_valid && arm_ready_i;
@@ -91,6 +93,10 @@ module ep_retry_formal
       .rst_ni            (rst_ni),
       .offer_take_i      (offer_take),
       .offer_retries_i   (offer_i.policy.retries),
+      .offer_forced_i    (offer_i.cfg.forced_bus),
+      .offer_preferred_i (offer_i.cfg.preferred_bus),
+      .offer_alternate_i (offer_i.policy.alternate_first),
+      .arm_bus_i         (arm.bus),
       .withdraw_i        (withdraw_i),
       .withdraw_requeue_i(withdraw_requeue_i),
       .started_i         (started),
@@ -109,6 +115,8 @@ module ep_retry_formal
       .started_o         (message_started),
       .seq_armed_o       (seq_armed_o),
       .seq_started_o     (seq_started_o),
+      .bus_checked_o     (bus_checked),
+      .bus_expected_o    (bus_expected),
       .abort_asked_o     (abort_asked_o)
   );
 
@@ -144,6 +152,11 @@ module ep_retry_formal
       !(rst_ni && end_take) || ((end_report.attempts == starts) &&
                                 (starts <= 4'(retries) + 4'd1)));
 
+  // the bus of each attempt follows the policy
+  retry_bus_choice :
+  assert property (@(posedge clk_i)
+      !(rst_ni && arm_take && bus_checked) || (arm.bus == bus_expected));
+
   // a message that started is never withdrawn, and starts once
   retry_started_once :
   assert property (@(posedge clk_i) !(rst_ni && started) || !message_started);
@@ -154,6 +167,9 @@ module ep_retry_formal
   cover property (@(posedge clk_i) rst_ni && end_take && (retries == 3'd2) && (starts == 4'd3));
   retry_requeue_seen :
   cover property (@(posedge clk_i) rst_ni && withdrawn && u_observer.requeue_q);
+  retry_bus_switch_seen :
+  cover property (@(posedge clk_i)
+      rst_ni && arm_take && (arms == 4'd2) && !u_observer.alternate_q && !u_observer.forced_q);
   retry_abort_seen :
   cover property (@(posedge clk_i) rst_ni && aborted_i);
 
@@ -197,6 +213,17 @@ module ep_retry_formal
                                 (arms == attempt + 4'd1))) &&
                               (5'(starts) + 5'(seq_armed_o && !seq_started_o) <= 5'(arms))));
 
+  localparam logic [3:0] StateArm = 4'd3;
+
+  retry_state_bus :
+  assert property (@(posedge clk_i)
+      !(rst_ni && owed_o) ||
+      ((u_observer.forced_q == u_retry.offer_q.cfg.forced_bus) &&
+       (u_observer.preferred_q == u_retry.offer_q.cfg.preferred_bus) &&
+       (u_observer.alternate_q == u_retry.offer_q.policy.alternate_first) &&
+       (!in_attempt || (u_observer.last_bus_q == u_retry.bus_q)) &&
+       (!((state == StateArm) && bus_checked) || (u_retry.bus_q == bus_expected))));
+
 `else
 
   ep_retry_sva u_sva (
@@ -204,6 +231,10 @@ module ep_retry_formal
       .rst_ni       (rst_ni),
       .offer_take_i (offer_take),
       .retries_i    (offer_i.policy.retries),
+      .forced_i     (offer_i.cfg.forced_bus),
+      .preferred_i  (offer_i.cfg.preferred_bus),
+      .alternate_i  (offer_i.policy.alternate_first),
+      .arm_bus_i    (arm.bus),
       .withdraw_i   (withdraw_i),
       .requeue_i    (withdraw_requeue_i),
       .withdrawn_i  (withdrawn),

@@ -5,6 +5,10 @@ module ep_retry_observer
     input  logic                   rst_ni,
     input  logic                   offer_take_i,
     input  logic [RetryCountW-1:0] offer_retries_i,
+    input  logic                   offer_forced_i,
+    input  logic                   offer_preferred_i,
+    input  logic                   offer_alternate_i,
+    input  logic                   arm_bus_i,
     input  logic                   withdraw_i,
     input  logic                   withdraw_requeue_i,
     input  logic                   started_i,
@@ -23,6 +27,8 @@ module ep_retry_observer
     output logic                   started_o,
     output logic                   seq_armed_o,
     output logic                   seq_started_o,
+    output logic                   bus_checked_o,
+    output logic                   bus_expected_o,
     output logic                   abort_asked_o
 );
 
@@ -36,6 +42,10 @@ module ep_retry_observer
   logic seq_armed_q;
   logic seq_started_q;
   logic abort_asked_q;
+  logic forced_q;
+  logic preferred_q;
+  logic alternate_q;
+  logic last_bus_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -49,6 +59,10 @@ module ep_retry_observer
       seq_armed_q <= 1'b0;
       seq_started_q <= 1'b0;
       abort_asked_q <= 1'b0;
+      forced_q <= 1'b0;
+      preferred_q <= 1'b0;
+      alternate_q <= 1'b0;
+      last_bus_q <= 1'b0;
     end else begin
       // one message from its acceptance to its end report, or to a
       // withdrawal that hands it back
@@ -57,6 +71,9 @@ module ep_retry_observer
         withdraw_seen_q <= 1'b0;
         requeue_q <= 1'b0;
         retries_q <= offer_retries_i;
+        forced_q <= offer_forced_i;
+        preferred_q <= offer_preferred_i;
+        alternate_q <= offer_alternate_i;
         arms_q <= '0;
         starts_q <= '0;
         started_q <= 1'b0;
@@ -70,6 +87,7 @@ module ep_retry_observer
         end
         if (arm_take_i) begin
           arms_q <= arms_q + 4'd1;
+          last_bus_q <= arm_bus_i;
         end
         if (seq_started_i) begin
           starts_q <= starts_q + 4'd1;
@@ -98,6 +116,13 @@ module ep_retry_observer
       end
     end
   end
+
+  // a forced bus holds for every attempt; otherwise the first attempt
+  // follows the health table, and each retry goes to the other bus, except
+  // a first retry that stays under same-bus-first
+  assign bus_checked_o = forced_q || (arms_q != '0);
+  assign bus_expected_o = forced_q ? preferred_q :
+      ((arms_q == 4'd1) && !alternate_q) ? last_bus_q : !last_bus_q;
 
   assign owed_o = owed_q;
   assign withdraw_seen_o = withdraw_seen_q;

@@ -7,6 +7,10 @@ module ep_retry_sva
     input logic                   rst_ni,
     input logic                   offer_take_i,
     input logic [RetryCountW-1:0] retries_i,
+    input logic                   forced_i,
+    input logic                   preferred_i,
+    input logic                   alternate_i,
+    input logic                   arm_bus_i,
     input logic                   withdraw_i,
     input logic                   requeue_i,
     input logic                   withdrawn_i,
@@ -67,6 +71,39 @@ module ep_retry_sva
 
   `EP_ASSERT(RetryAttemptBound_A, attempt_bound_p)
   `EP_ASSERT(RetryAttemptsReported_A, attempts_reported_p)
+
+  // a forced bus holds for every attempt; otherwise each retry goes to the
+  // other bus, except a first retry that stays under same-bus-first
+  property bus_choice_p;
+    logic forced
+    ;
+    logic preferred
+    ;
+    logic alternate
+    ;
+    logic last
+    ;
+    logic [3:0] arms;
+    (offer_take_i,
+    forced = forced_i
+    ,
+    preferred = preferred_i
+    ,
+    alternate = alternate_i
+    ,
+    last = 1'b0
+    ,
+    arms = '0
+    ) |=> (!offer_take_i &&
+           (!arm_take_i || (forced ? (arm_bus_i == preferred) : (arms == '0) ||
+                            (arm_bus_i == ((arms == 4'd1) && !alternate ? last : !last)))),
+    last = arm_take_i ? arm_bus_i : last
+    ,
+    arms = arms + 4'(arm_take_i)
+    ) [* 0: $] ##1 offer_take_i;
+  endproperty
+
+  `EP_ASSERT(RetryBusChoice_A, bus_choice_p)
 
   // a message starts once and, once started, is never withdrawn
   `EP_ASSERT(RetryStartedOnce_A, started_i |=> !(started_i || withdrawn_i) until offer_take_i)
