@@ -208,7 +208,8 @@ async def flush_ends_every_queued_entry(dut):
     checker.equal(counters["skipped"], 5, "CNT_SKIPPED")
     checker.expect(not bench.starts(), "a flushed entry reached the bus")
     await bench.enable(aperiodic=True, on=False)
-    await bench.sleep(12_000)
+    await bench.sleep(2000)
+    await settle(bench)
     after = await results(host, range(1, 8))
     for index in range(1, 8):
         checker.equal(ends(before, after, index), 1, f"descriptor {index}: ends in all once the queue is served")
