@@ -213,7 +213,8 @@ buffer is in use. The block reads ``swap_toggle`` from its own copy, which
 every host write of the configuration row (direct or by commit) updates, so
 it always acts on the host's latest toggle, never on a value captured
 earlier. Skipped messages, immediate failures and descriptor errors leave the
-ping-pong state unchanged. Reset clears both state bits and the copy of
+ping-pong state unchanged. The state is updated when the end is reported,
+before the next message is accepted. Reset clears both state bits and the copy of
 every descriptor, so
 the host must rewrite the configuration rows of ping-pong descriptors after a
 reset.
@@ -416,8 +417,9 @@ overran. A message in progress is never cut. Entries of the new frame whose
 offsets pass meanwhile start late.
 
 Clearing ``CTRL.ENABLE`` lets the message in progress finish with its
-retries, withdraws the rest of the current frame as ``SKIPPED`` (including an
-entry of the next frame already captured ahead) and stops the frames. The frame registers change effect at the next tick. Descriptor,
+retries, withdraws the rest of the current frame as ``SKIPPED`` and stops
+the frames. An entry of the next frame already captured ahead is dropped
+without an end, because its frame never begins. The frame registers change effect at the next tick. Descriptor,
 policy and timing changes apply from the next capture.
 
 Capture and worst-case duration
@@ -449,14 +451,18 @@ start in the frame, or ``MINOR_PERIOD`` when the frame has none left. The sum
 is computed in 26 bits without wrap-around. An armed aperiodic message whose
 start is delayed by a hold is checked again in every cycle before it starts,
 and is withdrawn back to the head of the queue, with no end, if it no longer
-fits. A head whose ``duration + GAP`` exceeds ``MINOR_PERIOD`` ends at once as
-``NEVER_FITS``. A head that has not fitted for ``MINOR_COUNT`` ticks ends as
+fits. While frames run, a head whose ``duration + GAP`` exceeds ``MINOR_PERIOD``
+ends at once as ``NEVER_FITS``. A head that has not fitted for ``MINOR_COUNT`` ticks ends as
 ``FIT_TIMEOUT``, so the entries behind it can run.
 
 While frames do not run (``CTRL.ENABLE`` is 0), queued messages run as soon as
 they can. While ``ENABLE`` is 1 and frame 0 has not begun, the queue waits.
 ``COMMAND.FLUSH`` ends every queued entry that has not been accepted as
-``SKIPPED``.
+``SKIPPED``. Flushed entries keep their queue places until their ends have
+passed the retry engine, so a push right after flushing a full queue can be
+refused while a message is in progress. ``APER_STATUS`` counts the entries
+that are queued and not flushed, including a head that is accepted and has
+not started.
 
 Event log
 ---------
@@ -473,7 +479,8 @@ Row     Bits   Field         Meaning
 0       63:0   ``tag``       chip time at which the event was recorded
 1       7:0    ``code``      event code
 1       15:8   ``index``     descriptor index, 0 for health events
-1       16     ``bus``       bus of the event
+1       16     ``bus``       bus of the event; the descriptor's preferred bus
+                             for ``LATE_START`` and ``OUT_OF_ORDER``
 1       19:17  ``attempt``   attempt number, 0 for the first
 1       31:20  reserved      0
 1       63:32  ``detail``    per event code
@@ -482,7 +489,11 @@ Row     Bits   Field         Meaning
 The block writes row 0, then row 1, and only then advances ``LOG_WR_INDEX``,
 so every entry the host sees is complete. The host consumes entries by
 writing ``LOG_RD_INDEX``. An event is recorded within 256 clocks of its cause
-unless earlier events are still being written.
+unless earlier events are still being written. Every end passes through the
+retry engine, which holds one message at a time, so the end of an entry
+withdrawn at a tick, and the immediate end of an aperiodic head
+(``NEVER_FITS``, ``FIT_TIMEOUT``, a flush), is recorded only after the
+message in progress or armed has ended.
 
 ====== ===================== ====================================================
 Code   Event                 Detail
