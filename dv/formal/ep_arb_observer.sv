@@ -52,7 +52,8 @@ module ep_arb_observer
   // content of the followed row, byte by byte once written; it survives
   // reset like the macro
   ram_data_t row_q;
-  ram_data_t known_q;
+  // nothing of the row is known at power-up
+  ram_data_t known_q = '0;
   ram_data_t mask;
   logic [$clog2(NumReq)-1:0] owner;
   logic due_q1;
@@ -61,10 +62,6 @@ module ep_arb_observer
   ram_data_t data_q2;
   ram_data_t known_q1;
   ram_data_t known_q2;
-
-  initial begin
-    known_q = '0;
-  end
 
   always_comb begin
     owner = '0;

@@ -25,7 +25,7 @@ module ep_arb_bench
   function automatic ram_req_t random_request();
     ram_req_t request;
     request.req   = 1'b1;
-    request.write = $urandom_range(1);
+    request.write = 1'($urandom_range(1));
     request.addr  = ram_addr_t'($urandom_range(Rows - 1));
     request.wdata = {$urandom, $urandom};
     request.lanes = RamLanes'($urandom);

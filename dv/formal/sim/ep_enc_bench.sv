@@ -91,7 +91,7 @@ module ep_enc_bench
       word_valid <= 1'b0;
       word_first <= 1'b0;
     end else begin
-      unique case (state)
+      case (state)
         DRIVE_IDLE: begin
           if (delay != 0) begin
             delay <= delay - 1;

@@ -63,7 +63,7 @@ module ep_log_bench
         events[i] <= '{
             code: event_e'(8'h01),
             index: desc_index_t'($urandom),
-            bus: $urandom_range(1),
+            bus: 1'($urandom_range(1)),
             attempt: AttemptW'($urandom),
             detail: $urandom
         };

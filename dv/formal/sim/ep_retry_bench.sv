@@ -40,10 +40,10 @@ module ep_retry_bench
     next = '0;
     next.kind = ($urandom_range(9) == 0) ? offer_e'($urandom_range(2)) : OFFER_RUN;
     next.fail_outcome = OUT_NEVER_FITS;
-    next.aperiodic = $urandom_range(1);
+    next.aperiodic = 1'($urandom_range(1));
     next.index = desc_index_t'($urandom);
     command.rt = rt_addr_t'($urandom_range(30));
-    command.transmit = $urandom_range(1);
+    command.transmit = 1'($urandom_range(1));
     command.subaddress = 5'($urandom_range(30, 1));
     command.count = 5'($urandom);
     next.cfg.command1 = command;
@@ -51,13 +51,13 @@ module ep_retry_bench
     command.transmit = 1'b1;
     next.cfg.command2 = command;
     next.cfg.rt_rt = ($urandom_range(4) == 0);
-    next.cfg.ping_pong = $urandom_range(1);
-    next.cfg.preferred_bus = $urandom_range(1);
+    next.cfg.ping_pong = 1'($urandom_range(1));
+    next.cfg.preferred_bus = 1'($urandom_range(1));
     next.cfg.forced_bus = ($urandom_range(3) == 0);
     next.cfg.buffer0 = ram_addr_t'($urandom_range(1900, DataRowBase));
     next.cfg.buffer1 = ram_addr_t'($urandom_range(1900, DataRowBase));
     next.policy.retries = RetryCountW'($urandom);
-    next.policy.alternate_first = $urandom_range(1);
+    next.policy.alternate_first = 1'($urandom_range(1));
     next.policy.triggers = 4'($urandom_range(15, 1));
     next.timing.gap = GapW'(MinGap);
     next.target.asap = 1'b1;
@@ -89,12 +89,12 @@ module ep_retry_bench
       offer_valid <= 1'b1;
       offer <= random_offer();
     end
-    withdraw_requeue <= $urandom_range(1);
+    withdraw_requeue <= 1'($urandom_range(1));
     pp_state <= pp_state_t'($urandom);
-    demoted <= ($urandom_range(3) == 0) ? {$urandom, $urandom} : '0;
+    demoted <= ($urandom_range(3) == 0) ? $bits(demoted)'({$urandom, $urandom}) : '0;
     health_busy <= ($urandom_range(7) == 0);
     done.outcome <= outcome_e'($urandom_range(5));
-    done.fault_second <= $urandom_range(1);
+    done.fault_second <= 1'($urandom_range(1));
     done.status1 <= 16'($urandom);
     done.response_time <= RespTimeW'($urandom);
   end
