@@ -117,6 +117,7 @@ module ep_mnch_enc
   logic bypass;
   logic chain;
   logic [FrameSeqW-1:0] next_frame;
+  logic reached_in_frame;
   tx_word_t next_word;
 
   assign accept = word_valid_i && word_ready_q;
@@ -124,14 +125,18 @@ module ep_mnch_enc
 
   // target reached by the frame time of the next cycle
   assign next_frame = frame_i.frame + FrameSeqW'(1);
+  assign reached_in_frame = (frame_i.frame == target_frame_q) &&
+      (target_zero_q || (frame_i.now >= target_before_q));
 
+  // a previous-frame start that lands on T0 itself meets the tick's withdrawal in
+  // one cycle, and the start wins
   always_comb begin
     if (target_asap_q) begin
       reached = 1'b1;
     end else if (frame_i.tick) begin
-      reached = target_zero_q && (next_frame == target_frame_q);
+      reached = (target_zero_q && (next_frame == target_frame_q)) || reached_in_frame;
     end else begin
-      reached = (frame_i.frame == target_frame_q) && (target_zero_q || (frame_i.now >= target_before_q));
+      reached = reached_in_frame;
     end
   end
 
