@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and add them to the mutant table.
+
+Candidate lines are statements of the units' RTL that one of the fixed
+operators below can change. Lines are drawn with shuf from a fixed random
+source, half from control logic and half from data paths, and each drawn
+line takes the first operator that applies to it. Rows already in the table
+are kept; a new draw only adds rows.
+"""
+import argparse
+import csv
+import re
+import subprocess
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+UNITS = ["enc", "dec", "seq", "retry", "health", "sched", "host"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# operator name, pattern, replacement; the first match on a line is changed
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("ge-to-gt", r">=", ">"),
+    ("le-to-lt", r"<=(?=\s*[^=])", "<"),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("plus-to-minus", r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
+    ("minus-to-plus", r"(?<=[\w)\]]) - (?=[\w(])", " + "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[\w(])", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|req|gnt|busy|start|done|enable|hold|abort)\w*")
+SKIP = re.compile(r"^\s*(//|`|assert|assume|cover|input|output|logic|localparam|parameter|typedef|import|module|endmodule|\))")
+
+
+NONBLOCKING = re.compile(r"^\s*[\w.\[\]:+\- ]+?\s*<=")
+
+
+def mutate(text):
+    # a non-blocking assignment is no comparison, so only the text after it is mutated
+    head = ""
+    match = NONBLOCKING.match(text)
+    if match:
+        head, text = text[: match.end()], text[match.end():]
+    for name, pattern, replacement in OPERATORS:
+        new, count = re.subn(pattern, replacement, text, count=1)
+        if count and new != text:
+            return name, head + new
+    return None, None
+
+
+def candidates():
+    rows = []
+    for unit in UNITS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            in_assert = False
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                stripped = text.strip()
+                if "EP_ASSERT" in stripped or "EP_COVER" in stripped:
+                    in_assert = stripped.endswith(",") or not stripped.endswith(")")
+                    continue
+                if in_assert:
+                    in_assert = not stripped.endswith(")")
+                    continue
+                if not stripped or SKIP.match(text) or "rst_ni" in text:
+                    continue
+                operator, _ = mutate(text)
+                if operator is None:
+                    continue
+                kind = "control" if CONTROL.search(text) else "data"
+                rows.append((unit, kind, str(path.relative_to(ROOT)), number, text))
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(bytes((seed * 131 + i * 7) % 256 for i in range(1 << 16)))
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=1553)
+    args = parser.parse_args()
+
+    existing = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in existing}
+    pool = [row for row in candidates() if (row[2], str(row[3])) not in taken]
+    keyed = {f"{row[2]}:{row[3]}": row for row in pool}
+
+    drawn = []
+    for kind in ("control", "data"):
+        keys = [key for key, row in keyed.items() if row[1] == kind]
+        drawn += shuf(keys, args.count // 2, args.seed + len(kind))
+
+    next_id = 1 + max((int(row["id"]) for row in existing), default=0)
+    with TABLE.open("a" if existing else "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        if not existing:
+            writer.writeheader()
+        for key in drawn:
+            unit, kind, path, number, text = keyed[key]
+            _, new = mutate(text)
+            writer.writerow({"id": next_id, "unit": unit, "kind": kind, "file": path,
+                             "line": number, "old": text.strip(), "new": new.strip(), "test": ""})
+            next_id += 1
+    print(f"drew {len(drawn)} mutants into {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Run each mutant of the table against its test on a copy of the repository.
+
+These are deliberate test bugs. Each is applied to a copy under
+build/mutants, never to the product. A mutant is killed when its test fails
+with results (a failed check, an assertion or the testbench's cycle
+watchdog). A build error or a wall-clock time-out is not a kill.
+"""
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+WAIVED = Path(__file__).resolve().parent / "waived.tsv"
+COPY_DIRS = ["rtl", "dv", "sw", "tools", "syn", "Makefile"]
+
+
+def load(path):
+    if not path.exists():
+        return []
+    with path.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def make_copy(row):
+    work = ROOT / "build" / "mutants" / f"m{int(row['id']):02d}"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for name in COPY_DIRS:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, work / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, work / name)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return work, "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return work, None
+
+
+def results_of(work):
+    found = list((work / "build").rglob("results.xml"))
+    failures = 0
+    for path in found:
+        root = ET.parse(path).getroot()
+        for case in root.iter("testcase"):
+            if case.find("failure") is not None or case.find("error") is not None:
+                failures += 1
+    return found, failures
+
+
+def run(row, timeout):
+    work, problem = make_copy(row)
+    if problem:
+        return problem
+    try:
+        proc = subprocess.run(["make", "-C", str(work), row["test"]],
+                              capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out (not a kill)"
+    (work / "mutant.log").write_text(proc.stdout + proc.stderr)
+    if proc.returncode == 0:
+        return "survived"
+    found, failures = results_of(work)
+    text = proc.stdout + proc.stderr
+    if failures or "the simulator exited with status" in text:
+        return "killed"
+    if not found:
+        return "build error (not a kill)"
+    return "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", help="run only the rows of these units")
+    parser.add_argument("--ids", nargs="*", type=int)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    rows = load(TABLE)
+    if not rows:
+        print("FAIL: the mutant table is empty or missing")
+        return 1
+    waived = {row["id"]: row["reason"] for row in load(WAIVED)}
+    if len(waived) > 2:
+        print("FAIL: more than two mutants are waived")
+        return 1
+    selected = [row for row in rows
+                if (not args.units or row["unit"] in args.units)
+                and (not args.ids or int(row["id"]) in args.ids)]
+    bad = 0
+    killed = 0
+    for row in selected:
+        if not row["test"]:
+            verdict = "no test named"
+        else:
+            verdict = run(row, args.timeout)
+        if verdict == "killed":
+            killed += 1
+        elif row["id"] in waived:
+            verdict += f" (waived: {waived[row['id']]})"
+        else:
+            bad += 1
+        print(f"mutant {row['id']:>2} {row['unit']:<7} {row['file']}:{row['line']} {verdict}")
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
