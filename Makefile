@@ -13,7 +13,7 @@ include dv/formal/formal.mk
 RTL_FILES := rtl/ep_bc.f
 SRAM_MODEL := $(IHP_SRAM)/verilog/$(SRAM_MACRO).v
 
-.PHONY: ci lint lint-sim lint-synth elab test synth clean
+.PHONY: ci lint lint-sim lint-synth elab test synth mutants clean
 
 ci: lint elab test
 
@@ -46,6 +46,10 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -e '$(SYNTH_SUMMARY_PATTERN)' $(SYNTH_DIR)/synth.log || { echo "no synthesis summary"; exit 1; }
+
+# deliberate one-line faults, each on a copy, against the test named in its row
+mutants:
+	python3 dv/mutants/run.py --jobs $(NPROC)
 
 clean:
 	rm -rf build

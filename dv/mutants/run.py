@@ -7,6 +7,7 @@ with results (a failed check, an assertion or the testbench's cycle
 watchdog). A build error or a wall-clock time-out is not a kill.
 """
 import argparse
+import concurrent.futures
 import csv
 import shutil
 import subprocess
@@ -85,6 +86,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="run only the rows of these units")
     parser.add_argument("--ids", nargs="*", type=int)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     rows = load(TABLE)
@@ -100,11 +102,10 @@ def main():
                 and (not args.ids or int(row["id"]) in args.ids)]
     bad = 0
     killed = 0
-    for row in selected:
-        if not row["test"]:
-            verdict = "no test named"
-        else:
-            verdict = run(row, args.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(
+            lambda row: run(row, args.timeout) if row["test"] else "no test named", selected))
+    for row, verdict in zip(selected, verdicts):
         if verdict == "killed":
             killed += 1
         elif row["id"] in waived:
