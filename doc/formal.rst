@@ -41,7 +41,8 @@ synchronizer.
 =========== ===================================================================
 Unit        Assumed of the neighbours
 =========== ===================================================================
-encoder     ``FAILSAFE`` is at least 1 (the register holds at least 43,520)
+encoder     ``FAILSAFE`` is at least 1 (the register holds at least 43,520);
+            the frame time counts up by one and restarts at 0 after a tick
 queue       the scheduler takes the head only while ``head_go`` is high and no
             offer is open, accepts it only while offered, pops it only while
             offered or in flight, returns it only from flight, gives at most
@@ -76,6 +77,11 @@ enc_start_when_armed      encoder    a start needs a first word that was      pr
 enc_start_not_held        encoder    no start in the cycle after ``hold``     proved, k = 8
 enc_start_after_gap       encoder    a start comes at least ``GAP`` clocks    proved, k = 8
                                      after the last gap reference
+enc_start_not_early       encoder    a scheduled start is never before its    proved, k = 8
+                                     target frame time
+enc_start_on_time         encoder    an armed first word starts in the cycle  proved, k = 8
+                                     its target, the gap and an idle
+                                     transmitter allow, unless held
 aper_count_bound          queue      at most 16 entries, ``APER_STATUS`` not  proved, k = 4
                                      above them
 aper_status_count         queue      ``APER_STATUS`` counts the entries not   proved, k = 4
@@ -139,7 +145,7 @@ supplies the reference value. The testbench ``tb_formal`` drives all five
 harnesses at once with random traffic that keeps the assumptions above,
 resets the block now and then, and runs 400,000 clocks. Its cocotb test fails
 on any assertion and when one of the counted cases (fail-safe trips, aborts,
-starts after a hold, a full queue, flushed heads, returned heads, ring wraps,
+starts after a hold, starts that land on the next tick, a full queue, flushed heads, returned heads, ring wraps,
 host waits, reads of a fully written row, retries up to the last permitted
 attempt, requeued withdrawals, aborted attempts, log drops and restarts during
 an entry) was not reached. In the last run every case was reached and only
@@ -159,8 +165,8 @@ Not covered
 
 The proofs are safety properties. That a message eventually ends, or that a
 queued entry eventually leaves the queue, depends on the sequencer and the
-scheduler and is not proved. The encoder proof does not check the start
-against its target frame time, nor the Manchester levels of the words. The
+scheduler and is not proved. The encoder proof does not check the Manchester levels
+of the words. The
 queue proof leaves out the fit check and the fit timeout. The retry proof does
 not check the first bus against the health table, the ping-pong buffer or the
 health events. The log proof does not check the content of the rows or that every

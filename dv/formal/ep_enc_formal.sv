@@ -38,6 +38,9 @@ module ep_enc_formal
   logic [FailsafeW-1:0] failsafe_limit;
   logic [GapW:0] gap_age;
   logic [GapW-1:0] gap_limit;
+  logic gap_open;
+  target_t target;
+  logic due;
 
   ep_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -80,6 +83,8 @@ module ep_enc_formal
       .word_ready_i    (word_ready_o),
       .word_first_i    (word_first_i),
       .timing_i        (timing_i),
+      .target_i        (target_i),
+      .frame_i         (frame_i),
       .abort_i         (abort_i),
       .gap_restart_i   (gap_restart_i),
       .gap_restart_rx_i(gap_restart_rx_i),
@@ -92,7 +97,10 @@ module ep_enc_formal
       .active_clocks_o (active_clocks),
       .failsafe_limit_o(failsafe_limit),
       .gap_age_o       (gap_age),
-      .gap_limit_o     (gap_limit)
+      .gap_limit_o     (gap_limit),
+      .gap_open_o      (gap_open),
+      .target_o        (target),
+      .due_o           (due)
   );
 
   // rst_ni stays low until the synchronizer holds a known reset
@@ -109,8 +117,19 @@ module ep_enc_formal
 
 `ifdef FORMAL
 
+  // the frame time counts up by one and restarts at 0 after a tick
+  frame_t frame_q;
+
+  always_ff @(posedge clk_i) begin
+    frame_q <= frame_i;
+  end
+
   always_comb begin
     assume (timing_i.failsafe != '0);
+    if (powered) begin
+      assume (frame_i.now == (frame_q.tick ? '0 : frame_q.now + 1'b1));
+      assume (frame_i.frame == frame_q.frame + FrameSeqW'(frame_q.tick));
+    end
   end
 
   // pins
@@ -138,7 +157,20 @@ module ep_enc_formal
       !(checked && started_o) ||
       ((GapW + 2)'(gap_age) + (GapW + 2)'(1) >= (GapW + 2)'(gap_limit)));
 
+  // a scheduled start is never early, and a start is not late once its
+  // target, the gap and the transmitter allow it
+  enc_start_not_early :
+  assert property (@(posedge clk_i) !(checked && checked_before && started_o) || $past(due));
+  enc_start_on_time :
+  assert property (@(posedge clk_i) !(checked && checked_before && $past(
+      armed_o && due && gap_open && tx_inh && !hold_i && !abort_i && !failsafe_trip_o
+  )) || started_o);
+
   // reachability of the checked cases
+  enc_scheduled_start_seen :
+  cover property (@(posedge clk_i)
+      checked && started_o && !target.asap && (target.offset != '0) &&
+      (frame_i.now == target.offset));
   enc_start_seen :
   cover property (@(posedge clk_i) checked && checked_before && started_o);
   enc_trip_seen :
@@ -170,10 +202,16 @@ module ep_enc_formal
   assert property (@(posedge clk_i)
       !core_up || (!(u_enc.inhibit_q && u_enc.buffer_valid_q) &&
                    (!word_ready_o || u_enc.inhibit_q || !u_enc.buffer_valid_q)));
+  enc_armed_pending :
+  assert property (@(posedge clk_i)
+      !(core_up && armed_o && !started_o && !failsafe_trip_o) || u_enc.pending);
   enc_pending_values :
   assert property (@(posedge clk_i)
       !(core_up && u_enc.pending) ||
-      (armed_o && (u_enc.gap_q == gap_limit) &&
+      (armed_o && (u_enc.gap_q == gap_limit) && (u_enc.target_asap_q == target.asap) &&
+       (u_enc.target_frame_q == target.frame) &&
+       (u_enc.target_zero_q == (target.offset == '0)) &&
+       (u_enc.target_before_q == target.offset - 1'b1) &&
        ((FailsafeW + 1)'(u_enc.failsafe_q) + (FailsafeW + 1)'(1) ==
         (FailsafeW + 1)'(u_observer.pending_failsafe_q))));
   enc_gap_age :
@@ -187,6 +225,10 @@ module ep_enc_formal
       .clk_i           (clk_i),
       .checked_i       (checked),
       .hold_i          (hold_i),
+      .abort_i         (abort_i),
+      .failsafe_trip_i (failsafe_trip_o),
+      .due_i           (due),
+      .gap_open_i      (gap_open),
       .started_i       (started_o),
       .tx_p_i          (tx_p),
       .tx_n_i          (tx_n),

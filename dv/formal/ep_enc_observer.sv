@@ -8,6 +8,8 @@ module ep_enc_observer
     input  logic                    word_ready_i,
     input  logic                    word_first_i,
     input  timing_t                 timing_i,
+    input  target_t                 target_i,
+    input  frame_t                  frame_i,
     input  logic                    abort_i,
     input  logic                    gap_restart_i,
     input  logic                    gap_restart_rx_i,
@@ -20,7 +22,10 @@ module ep_enc_observer
     output logic    [  FailsafeW:0] active_clocks_o,
     output logic    [FailsafeW-1:0] failsafe_limit_o,
     output logic    [       GapW:0] gap_age_o,
-    output logic    [     GapW-1:0] gap_limit_o
+    output logic    [     GapW-1:0] gap_limit_o,
+    output logic                    gap_open_o,
+    output target_t                 target_o,
+    output logic                    due_o
 );
 
   localparam logic [GapW:0] RxEndAge = (GapW + 1)'(DecEndDelay);
@@ -33,6 +38,7 @@ module ep_enc_observer
   logic [FailsafeW-1:0] pending_failsafe_q;
   logic [FailsafeW-1:0] failsafe_limit_q;
   logic [GapW-1:0] pending_gap_q;
+  target_t target_q;
   logic [GapW:0] age_q;
   logic [GapW:0] age_next;
   logic [GapW:0] age_now;
@@ -65,6 +71,7 @@ module ep_enc_observer
       pending_failsafe_q <= '0;
       failsafe_limit_q <= '0;
       pending_gap_q <= '0;
+      target_q <= '0;
       age_q <= '1;
     end else begin
       checked_q <= checked_o;
@@ -77,6 +84,7 @@ module ep_enc_observer
       if (accept_first) begin
         pending_failsafe_q <= timing_i.failsafe;
         pending_gap_q <= timing_i.gap;
+        target_q <= target_i;
       end
 
       if (started_i) begin
@@ -91,5 +99,19 @@ module ep_enc_observer
   assign failsafe_limit_o = started_i ? pending_failsafe_q : failsafe_limit_q;
   assign gap_age_o = age_q;
   assign gap_limit_o = pending_gap_q;
+  assign target_o = target_q;
+
+  // a start decided in this cycle would meet the gap rule at the pins
+  assign gap_open_o = ((GapW + 2)'(age_now) + (GapW + 2)'(1) >= (GapW + 2)'(pending_gap_q));
+
+  // the pin cycle of a start decided now is at or after the target; on a
+  // tick that pin cycle is T0 of the next frame
+  always_comb begin
+    due_o = target_q.asap || ((frame_i.frame == target_q.frame) &&
+        ((OffsetW + 1)'(frame_i.now) + 1'b1 >= (OffsetW + 1)'(target_q.offset)));
+    if (frame_i.tick && (frame_i.frame + 1'b1 == target_q.frame) && (target_q.offset == '0)) begin
+      due_o = 1'b1;
+    end
+  end
 
 endmodule

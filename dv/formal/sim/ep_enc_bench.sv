@@ -8,7 +8,8 @@ module ep_enc_bench
     output logic [31:0] starts_o,
     output logic [31:0] trips_o,
     output logic [31:0] aborts_o,
-    output logic [31:0] held_o
+    output logic [31:0] held_o,
+    output logic [31:0] tick_starts_o
 );
 
   typedef enum logic [2:0] {
@@ -100,7 +101,7 @@ module ep_enc_bench
             word_first <= 1'b1;
             word.sync  <= SYNC_CMD;
             word.data  <= 16'($urandom);
-            offset = $urandom_range(FramePeriod - 1);
+            offset = ($urandom_range(7) == 0) ? FramePeriod : $urandom_range(FramePeriod - 1);
             short_failsafe = ($urandom_range(2) == 0);
             target.asap <= ($urandom_range(1) == 0);
             target.frame <= frame.frame + FrameSeqW'(offset <= frame.now);
@@ -210,6 +211,7 @@ module ep_enc_bench
     trips_o = '0;
     aborts_o = '0;
     held_o = '0;
+    tick_starts_o = '0;
     hold_history = '0;
   end
 
@@ -224,6 +226,10 @@ module ep_enc_bench
       end
       if (abort && armed && !started) begin
         aborts_o <= aborts_o + 1;
+      end
+      if (started && !target.asap && (target.offset == OffsetW'(FramePeriod)) &&
+          (frame.now == '0)) begin
+        tick_starts_o <= tick_starts_o + 1;
       end
       if (started && (hold_history == 2'b10)) begin
         held_o <= held_o + 1;

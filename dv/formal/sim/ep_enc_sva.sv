@@ -6,6 +6,10 @@ module ep_enc_sva
     input logic                 clk_i,
     input logic                 checked_i,
     input logic                 hold_i,
+    input logic                 abort_i,
+    input logic                 failsafe_trip_i,
+    input logic                 due_i,
+    input logic                 gap_open_i,
     input logic                 started_i,
     input logic                 tx_p_i,
     input logic                 tx_n_i,
@@ -36,6 +40,11 @@ module ep_enc_sva
   `EP_ASSERT(EncFailsafeBound_A, failsafe_bound_p, clk_i, checked_i)
   `EP_ASSERT(EncStartFromIdle_A, started_i |-> $past(tx_inh_i) && !tx_inh_i, clk_i, checked_i)
   `EP_ASSERT(EncStartWhenArmed_A, started_i |-> $past(armed_i), clk_i, checked_i)
+  `EP_ASSERT(EncStartNotEarly_A, started_i |-> $past(due_i), clk_i, checked_i)
+  `EP_ASSERT(
+      EncStartOnTime_A,
+      armed_i && due_i && gap_open_i && tx_inh_i && !hold_i && !abort_i && !failsafe_trip_i |=> started_i,
+      clk_i, checked_i)
   `EP_ASSERT(EncStartNotHeld_A, hold_i |=> !started_i, clk_i, checked_i)
   `EP_ASSERT(EncStartAfterGap_A,
              started_i |-> ((GapW + 2)'(gap_age_i) + 1'b1 >= (GapW + 2)'(gap_limit_i)), clk_i,

@@ -37,6 +37,7 @@ module tb_formal;
   logic [31:0] enc_trips;
   logic [31:0] enc_aborts;
   logic [31:0] enc_held;
+  logic [31:0] enc_tick_starts;
 
   ep_enc_bench u_enc_bench (
       .clk_i   (clk),
@@ -44,7 +45,8 @@ module tb_formal;
       .starts_o(enc_starts),
       .trips_o (enc_trips),
       .aborts_o(enc_aborts),
-      .held_o  (enc_held)
+      .held_o(enc_held),
+      .tick_starts_o(enc_tick_starts)
   );
 
   logic [31:0] aper_pushes;

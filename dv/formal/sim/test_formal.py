@@ -14,6 +14,7 @@ async def random_traffic(dut):
         "encoder fail-safe trips": dut.enc_trips.value.to_unsigned(),
         "encoder aborts": dut.enc_aborts.value.to_unsigned(),
         "encoder starts right after a hold": dut.enc_held.value.to_unsigned(),
+        "encoder starts at the end of the target frame": dut.enc_tick_starts.value.to_unsigned(),
         "aperiodic pushes": dut.aper_pushes.value.to_unsigned(),
         "aperiodic pushes held by a full queue": dut.aper_full.value.to_unsigned(),
         "aperiodic flushed heads": dut.aper_skips.value.to_unsigned(),
