@@ -142,14 +142,15 @@ concurrent SVA, with implications, ``until``, ``$past`` and local variables
 where the rule has a temporal form (the fail-safe count, the order of every
 queued entry, the attempts of every message), and read the observer where it
 supplies the reference value. The testbench ``tb_formal`` drives all five
-harnesses at once with random traffic that keeps the assumptions above,
-resets the block now and then, and runs 400,000 clocks. Its cocotb test fails
-on any assertion and when one of the counted cases (fail-safe trips, aborts,
-starts after a hold, starts that land on the next tick, a full queue, flushed heads, returned heads, ring wraps,
-host waits, reads of a fully written row, retries up to the last permitted
-attempt, requeued withdrawals, aborted attempts, log drops and restarts during
-an entry) was not reached. In the last run every case was reached and only
-``AperFullRefused_A``, the twin of ``aper_full_refused``, failed.
+harnesses at once with random traffic that keeps the assumptions above, resets
+the harnesses now and then, and runs 400,000 clocks. Its cocotb test fails on
+any assertion and when one of the counted cases (fail-safe trips, aborts,
+starts after a hold, starts that land on the next tick, a full queue, flushed
+heads, returned heads, ring wraps, host waits, reads of a fully written row,
+retries up to the last permitted attempt, requeued withdrawals, aborted
+attempts, log drops and restarts during an entry) was not reached. In the last
+run every case was reached and only ``AperFullRefused_A``, the twin of
+``aper_full_refused``, failed.
 
 Running
 -------
