@@ -6,6 +6,7 @@ export SEED
 include tools/tools.mk
 include dv/top.mk
 include dv/sched.mk
+include dv/corners.mk
 include dv/unit/dec/dec.mk
 include dv/model/model.mk
 include dv/formal/formal.mk

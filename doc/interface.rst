@@ -665,8 +665,10 @@ rises. Reset puts every register to its reset value, clears the ping-pong
 state, the aperiodic queue, the log indices and the counters, and starts the
 health table clear. It keeps every other RAM content. No AXI channel accepts
 a transfer while the block is in reset (every ready is 0), and an AXI
-transfer in progress when reset is asserted is lost. A commit in progress is
-not written. An access presented in the first cycle after reset ends is taken (its ready
+transfer in progress when reset is asserted is lost: its response never
+comes, and a write taken in the last cycles before the core enters reset may
+or may not have been applied. A commit whose write response has not been
+given is written whole or not at all. An access presented in the first cycle after reset ends is taken (its ready
 rises in the second cycle) and served like any other, and only a write that
 sets ``CTRL.ENABLE`` is refused until the health clear ends.
 
