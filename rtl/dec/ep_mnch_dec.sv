@@ -31,13 +31,28 @@ module ep_mnch_dec
   localparam int unsigned EndWindowClks = HalfBitClks / 2;
   localparam int unsigned SyncToEndClks = SyncToParityClks + HalfBitClks;
 
+  // a found sync whose first half is this close to nominal moves the grid
+  // halfway between its two crossings, like a contiguous one
+  localparam int unsigned PinLowClks = MidSyncClks - HalfBitClks / 2;
+  localparam int unsigned PinHighClks = MidSyncClks + HalfBitClks / 2 - 1;
+
+  // decision hold: a sync half lasts at most 111 clocks with full jitter
+  localparam int unsigned JitterHalfMaxClks = 111;
+  localparam int unsigned DecisionClks = DecConfirmDelay + JitterHalfMaxClks;
+  localparam int unsigned HuntConfirmClks = 2 * ConfirmClks;
+  localparam int unsigned CrossingConfirmClks = ConfirmClks - MaxCrossingLag;
+
   // half-bit grid: a slot is one half-bit, numbered from the start of the sync
   localparam int unsigned WordSlots = WordClks / HalfBitClks;
   localparam int unsigned SlotW = $clog2(WordSlots);
   localparam int unsigned PhaseW = $clog2(2 * HalfBitClks);
+  localparam int unsigned GridW = SlotW + PhaseW;
   localparam int unsigned RunW = SlotW + PhaseW - 1;
   localparam int unsigned SyncOffsetW = PhaseW + 2;
   localparam int unsigned SecondW = $clog2(ConfirmClks + 1);
+  localparam int unsigned LevelW = $clog2(FirstHalfMaxClks + MaxCrossingLag + 1);
+  localparam int unsigned DecideW = $clog2(DecisionClks);
+  localparam int unsigned ReleaseW = $clog2(DecisionClks + (1 << LevelW));
   localparam int unsigned DataBits = 16;
   localparam int unsigned BitIndexW = $clog2(DataBits + 1);
   localparam int unsigned DataIndexW = $clog2(DataBits);
@@ -49,7 +64,9 @@ module ep_mnch_dec
   localparam logic signed [SyncOffsetW-1:0] SyncOffsetMin = -SyncOffsetW'(HalfBitClks);
   localparam logic [PhaseW-2:0] CentreClk = (PhaseW - 1)'(HalfBitClks / 2);
 
-  localparam int unsigned BlankW = $clog2(DecBlankClks + 1);
+  // the blanking tail is counted from the pins, behind the input latency
+  localparam int unsigned BlankLoad = DecBlankClks + DecInputLatency;
+  localparam int unsigned BlankW = $clog2(BlankLoad + 1);
   localparam int unsigned EndLoad = SyncToEndClks + DecEndDelay - DecInputLatency - ConfirmClks;
   localparam int unsigned EndW = $clog2(EndLoad + 1);
 
@@ -81,6 +98,7 @@ module ep_mnch_dec
   logic [1:0] line_next_raw;
   logic line_change;
   logic [LagW-1:0] line_lag;
+  logic sample_level;
   line_e line;
   line_e line_next;
 
@@ -88,14 +106,15 @@ module ep_mnch_dec
       .SignalSamples(FilterSamples),
       .GapSamples   (GapSamples)
   ) u_filter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rx_p_i     (rx_p_i),
-      .rx_n_i     (rx_n_i),
-      .line_next_o(line_next_raw),
-      .line_o     (line_raw),
-      .change_o   (line_change),
-      .lag_o      (line_lag)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rx_p_i        (rx_p_i),
+      .rx_n_i        (rx_n_i),
+      .line_next_o   (line_next_raw),
+      .line_o        (line_raw),
+      .change_o      (line_change),
+      .lag_o         (line_lag),
+      .sample_level_o(sample_level)
   );
 
   assign line = line_e'(line_raw);
@@ -120,7 +139,7 @@ module ep_mnch_dec
     if (!rst_ni) begin
       blank_count_q <= '0;
     end else if (blank_i) begin
-      blank_count_q <= BlankW'(DecBlankClks);
+      blank_count_q <= BlankW'(BlankLoad);
     end else if (blank_count_q != '0) begin
       blank_count_q <= blank_count_q - BlankW'(1);
     end
@@ -131,16 +150,19 @@ module ep_mnch_dec
   // receiver state
   state_e state_q;
   state_e state_d;
-  line_e first_level_q;
-  line_e first_level_d;
-  logic contiguous_next_q;
-  logic contiguous_next_d;
   logic pending_q;
   logic pending_d;
   logic receiving_q;
   logic receiving_d;
+  logic quiet_q;
+  logic quiet_d;
+  logic signal_q;
   logic [SecondW-1:0] second_q;
   logic [SecondW-1:0] second_d;
+  logic [LevelW-1:0] level_clks_q;
+  logic [LevelW-1:0] level_clks_d;
+  logic [DecideW-1:0] decide_q;
+  logic [DecideW-1:0] decide_d;
 
   // half-bit grid
   logic [PhaseW-1:0] phase_q;
@@ -152,6 +174,8 @@ module ep_mnch_dec
   logic signed [PhaseW-1:0] phase_error;
   logic [PhaseW:0] phase_base;
   logic [PhaseW:0] phase_sum;
+  logic found_pinned;
+  logic [GridW-1:0] found_grid;
 
   // word being assembled
   chip_time_t tag_q;
@@ -175,14 +199,20 @@ module ep_mnch_dec
   logic end_q;
 
   // events of this cycle
+  logic line_onset;
+  logic early_onset;
   logic onset;
+  logic [DecideW-1:0] onset_decide;
   logic signal;
   logic crossing;
   logic centre;
   logic [RunW-1:0] first_clks;
   logic [RunW-1:0] event_clks;
-  logic grid_start;
+  logic [LevelW-1:0] first_half;
+  logic found;
   logic grid_follow;
+  logic sync_pinned;
+  logic sync_found;
   logic mid_sync;
   logic confirm;
   logic sample;
@@ -190,51 +220,86 @@ module ep_mnch_dec
   logic short_word;
   logic overrun;
   logic listen;
+  logic decision_over;
+  logic [ReleaseW-1:0] hunt_margin;
+  logic [ReleaseW-1:0] second_margin;
 
-  assign onset = (line == LINE_IDLE) && (line_next != LINE_IDLE);
+  // an activity starts at the first bus level after an idle line, after
+  // reset or after blanking
   assign signal = (line == LINE_HIGH) || (line == LINE_LOW);
+  assign line_onset = quiet_q && !blanked && ((line_next == LINE_HIGH) || (line_next == LINE_LOW));
+
+  // until the filter has qualified a level after reset, a bus level at the
+  // synchronizer output is taken as an onset, because the level that was on
+  // the line when reset ended may be cut shorter than the filter needs
+  assign early_onset = quiet_q && !blanked && (line == LINE_BAD) && sample_level;
+  assign onset = line_onset || early_onset;
+
+  // the decision time is counted from the onset at the pins
+  always_comb begin
+    if (!line_onset) begin
+      onset_decide = DecideW'(DecisionClks - 1 - SyncStages);
+    end else if (signal) begin
+      onset_decide = DecideW'(DecisionClks - 1 - DecInputLatency);
+    end else begin
+      onset_decide = DecideW'(DecisionClks - DecInputLatency);
+    end
+  end
   assign crossing = line_change && signal;
   assign centre = (phase_q[PhaseW-1:1] == CentreClk);
   assign first_clks = {slot_q, phase_q[PhaseW-1:1]};
   assign event_clks = first_clks - RunW'(line_lag);
 
+  // length of every bus level, for the sync hunt
+  assign first_half = level_clks_q - LevelW'(line_lag);
+  assign found = crossing && signal_q && (first_half >= LevelW'(ConfirmClks));
+
+  always_comb begin
+    level_clks_d = (level_clks_q == '1) ? level_clks_q : level_clks_q + LevelW'(1);
+    if (crossing) begin
+      level_clks_d = signal_q ? LevelW'(line_lag) + LevelW'(1) : LevelW'(1);
+    end else if (onset) begin
+      level_clks_d = (line_onset && signal) ? LevelW'(1) : '0;
+    end
+  end
+
   // sequence of a word
   always_comb begin
     state_d = state_q;
-    first_level_d = first_level_q;
-    contiguous_next_d = contiguous_next_q;
     pending_d = pending_q;
     receiving_d = receiving_q;
+    quiet_d = quiet_q;
     second_d = (second_q == '1) ? second_q : second_q + SecondW'(1);
-    grid_start = 1'b0;
+    decide_d = (decide_q == '0) ? decide_q : decide_q - DecideW'(1);
     grid_follow = 1'b0;
-    mid_sync = 1'b0;
+    sync_pinned = 1'b0;
+    sync_found = 1'b0;
     confirm = 1'b0;
     sample = 1'b0;
     deliver = 1'b0;
     short_word = 1'b0;
     overrun = 1'b0;
     listen = 1'b0;
+    decision_over = 1'b0;
 
     unique case (state_q)
       ST_LISTEN: begin
         listen = 1'b1;
       end
 
-      // first sync half, from an onset or from the end of the previous word
+      // first half of a sync that may follow the previous word with no gap
       ST_FIRST: begin
-        if (signal && (line == first_level_q)) begin
+        if (!line_change) begin
           if (first_clks > RunW'(FirstHalfMaxClks + MaxCrossingLag)) begin
             listen = 1'b1;
           end else if (pending_q && (first_clks == RunW'(ConfirmClks))) begin
             deliver   = 1'b1;
             pending_d = 1'b0;
           end
-        end else if (signal && (event_clks >= RunW'(ConfirmClks))
+        end else if (crossing && (event_clks >= RunW'(ConfirmClks))
                      && (event_clks <= RunW'(FirstHalfMaxClks))) begin
-          mid_sync = 1'b1;
-          second_d = SecondW'(1) + SecondW'(line_lag);
-          state_d  = ST_SECOND;
+          sync_pinned = 1'b1;
+          state_d = ST_SECOND;
           if (pending_q) begin
             deliver   = 1'b1;
             pending_d = 1'b0;
@@ -249,29 +314,26 @@ module ep_mnch_dec
       end
 
       ST_SECOND: begin
-        if (line != first_level_q && signal) begin
-          if (second_q == SecondW'(ConfirmClks - 1)) begin
-            confirm = 1'b1;
-            receiving_d = 1'b1;
-            state_d = ST_DATA;
-          end
-        end else begin
+        if (line_change) begin
           listen = 1'b1;
+        end else if (second_q == SecondW'(ConfirmClks - 1)) begin
+          confirm = 1'b1;
+          receiving_d = 1'b1;
+          state_d = ST_DATA;
         end
       end
 
+      // an idle line cuts the word at once
       ST_DATA: begin
         grid_follow = crossing;
-        if (centre && (slot_q >= FirstDataSlot)) begin
-          if (line == LINE_IDLE) begin
-            deliver = 1'b1;
-            short_word = 1'b1;
-            listen = 1'b1;
-          end else begin
-            sample = 1'b1;
-            if (slot_q == LastSlot) begin
-              state_d = ST_TAIL;
-            end
+        if (line == LINE_IDLE) begin
+          deliver = 1'b1;
+          short_word = 1'b1;
+          listen = 1'b1;
+        end else if (centre && (slot_q >= FirstDataSlot)) begin
+          sample = 1'b1;
+          if (slot_q == LastSlot) begin
+            state_d = ST_TAIL;
           end
         end
       end
@@ -285,10 +347,8 @@ module ep_mnch_dec
           grid_follow = crossing;
           if (centre && (slot_q == '0)) begin
             if (signal) begin
-              first_level_d = line;
-              contiguous_next_d = 1'b1;
               pending_d = 1'b1;
-              state_d = ST_FIRST;
+              state_d   = ST_FIRST;
             end else begin
               deliver = 1'b1;
               overrun = 1'b1;
@@ -303,41 +363,71 @@ module ep_mnch_dec
       end
     endcase
 
-    // back to listening; an onset in the same cycle is taken at once
+    // between words: a response lasts until the line goes idle, and every
+    // crossing after a long enough level is a sync
     if (listen) begin
       pending_d = 1'b0;
-      receiving_d = 1'b0;
-      state_d = ST_LISTEN;
+      state_d   = ST_LISTEN;
       if (onset) begin
-        first_level_d = line_next;
-        contiguous_next_d = 1'b0;
-        grid_start = 1'b1;
-        state_d = ST_FIRST;
+        quiet_d  = 1'b0;
+        decide_d = onset_decide;
+      end else if (line == LINE_IDLE) begin
+        receiving_d = 1'b0;
+        quiet_d = 1'b1;
+        decision_over = 1'b1;
+      end else if (!quiet_q && found) begin
+        sync_found = 1'b1;
+        state_d = ST_SECOND;
       end
+    end
+
+    // the decision hold ends once no sync can be confirmed within it; a
+    // confirmation is at least two halves after the start of the current
+    // level, and one half less the largest crossing lag after this cycle
+    if (!receiving_q && !quiet_q) begin
+      if (state_q == ST_SECOND) begin
+        decision_over = decision_over || (second_margin < ReleaseW'(ConfirmClks));
+      end else if (state_q == ST_LISTEN) begin
+        decision_over = decision_over || (decide_q < DecideW'(CrossingConfirmClks))
+                || (hunt_margin < ReleaseW'(HuntConfirmClks));
+      end
+    end
+    if (decision_over) begin
+      decide_d = '0;
+    end
+
+    if (sync_pinned || sync_found) begin
+      second_d = SecondW'(1) + SecondW'(line_lag);
     end
 
     if (blanked) begin
       state_d = ST_LISTEN;
       pending_d = 1'b0;
       receiving_d = 1'b0;
-      grid_start = 1'b0;
-      mid_sync = 1'b0;
+      quiet_d = 1'b1;
+      decide_d = '0;
+      sync_pinned = 1'b0;
+      sync_found = 1'b0;
       confirm = 1'b0;
       sample = 1'b0;
       deliver = 1'b0;
     end
   end
 
+  assign mid_sync = sync_pinned || sync_found;
+  assign hunt_margin = ReleaseW'(level_clks_q) + ReleaseW'(decide_q);
+  assign second_margin = ReleaseW'(second_q) + ReleaseW'(decide_q);
+
   // grid tracking
   // every crossing moves the grid halfway towards itself; the mid-sync
-  // crossing is pinned to its own grid point, early or late
+  // crossing of a contiguous word is pinned to its own grid point, early or late
   assign crossing_phase = phase_q - {line_lag, 1'b0};
   assign sync_offset = SyncOffsetW'(phase_q) - SyncOffsetW'({line_lag, 1'b0})
                      - ((slot_q == MidSyncSlot) ? SyncOffsetW'(0) : SyncOffsetW'(2 * HalfBitClks));
 
   always_comb begin
     phase_error = crossing_phase;
-    if (mid_sync) begin
+    if (sync_pinned) begin
       if (sync_offset > SyncOffsetMax) begin
         phase_error = PhaseW'(SyncOffsetMax);
       end else if (sync_offset < SyncOffsetMin) begin
@@ -348,10 +438,17 @@ module ep_mnch_dec
     end
   end
 
-  assign phase_base = (grid_follow || mid_sync)
+  assign phase_base = (grid_follow || sync_pinned)
                     ? {1'b0, phase_q} - {{2{phase_error[PhaseW-1]}}, phase_error[PhaseW-1:1]}
                     : {1'b0, phase_q};
   assign phase_sum = phase_base + {1'b0, PhaseStep};
+
+  // a found sync starts the grid at its mid-sync crossing, moved by half the
+  // error of its first half when that half is near nominal
+  assign found_pinned = (first_half >= LevelW'(PinLowClks)) && (first_half <= LevelW'(PinHighClks));
+  assign found_grid = GridW'({MidSyncSlot, PhaseW'(0)}) + GridW'({line_lag, 1'b0})
+                    + GridW'(PhaseStep)
+                    + (found_pinned ? GridW'(first_half) - GridW'(MidSyncClks) : '0);
 
   always_comb begin
     phase_d = phase_sum[PhaseW-1:0];
@@ -359,9 +456,8 @@ module ep_mnch_dec
     if (phase_sum[PhaseW]) begin
       slot_d = (slot_q == LastSlot) ? '0 : slot_q + SlotW'(1);
     end
-    if (grid_start) begin
-      phase_d = '0;
-      slot_d  = '0;
+    if (sync_found) begin
+      {slot_d, phase_d} = found_grid;
     end
   end
 
@@ -386,20 +482,24 @@ module ep_mnch_dec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_LISTEN;
-      first_level_q <= LINE_IDLE;
-      contiguous_next_q <= 1'b0;
       pending_q <= 1'b0;
       receiving_q <= 1'b0;
+      quiet_q <= 1'b1;
+      signal_q <= 1'b0;
       second_q <= '0;
+      level_clks_q <= '0;
+      decide_q <= '0;
       phase_q <= '0;
       slot_q <= '0;
     end else begin
       state_q <= state_d;
-      first_level_q <= first_level_d;
-      contiguous_next_q <= contiguous_next_d;
       pending_q <= pending_d;
       receiving_q <= receiving_d;
+      quiet_q <= quiet_d;
+      signal_q <= signal;
       second_q <= second_d;
+      level_clks_q <= level_clks_d;
+      decide_q <= decide_d;
       phase_q <= phase_d;
       slot_q <= slot_d;
     end
@@ -417,8 +517,8 @@ module ep_mnch_dec
       err_manchester_q <= 1'b0;
     end else if (mid_sync) begin
       tag_q <= pin_time_q - TimeW'(line_lag);
-      sync_q <= (first_level_q == LINE_HIGH) ? SYNC_CMD : SYNC_DATA;
-      contiguous_q <= contiguous_next_q;
+      sync_q <= (line == LINE_LOW) ? SYNC_CMD : SYNC_DATA;
+      contiguous_q <= sync_pinned;
       data_q <= '0;
       parity_q <= 1'b0;
       err_manchester_q <= 1'b0;
@@ -469,8 +569,7 @@ module ep_mnch_dec
   assign word_valid_o = word_valid_q && !blanked;
   assign word_o = word_q;
   assign receiving_o = receiving_q && !blanked;
-  assign hold_o = !blanked && (receiving_q || (state_q == ST_FIRST) || (state_q == ST_SECOND)
-                               || ((state_q == ST_LISTEN) && onset));
+  assign hold_o = !blanked && (receiving_q || (decide_q != '0) || onset);
   assign end_o = end_q && !blanked;
 
 `ifndef SYNTHESIS
@@ -535,11 +634,17 @@ module ep_mnch_dec
   `EP_ASSERT(HoldWhileReceiving_A, receiving_o |-> hold_o, clk_i, checked)
   `EP_ASSERT(ReceivingFromSync_A, receiving_o && !$past(receiving_o) |-> sync_valid_o, clk_i,
              checked)
+  `EP_ASSERT(ReceivingToIdle_A, receiving_q && !receiving_d |-> line == LINE_IDLE || blanked,
+             clk_i, checked)
   `EP_ASSERT(QuietWhenBlanked_A,
              blanked |-> !(sync_valid_o || word_valid_o || hold_o || receiving_o || end_o), clk_i,
              checked)
+  `EP_ASSERT(QuietListens_A, quiet_q |-> state_q == ST_LISTEN && !receiving_q && decide_q == '0,
+             clk_i, checked)
+  `EP_ASSERT(DecisionAfterOnset_A, decide_q > $past(decide_q) |-> $past(onset), clk_i, checked)
   `EP_ASSERT(PendingInFirstHalf_A, pending_q |-> state_q == ST_FIRST && receiving_q, clk_i, checked)
   `EP_ASSERT(ReceivingInWord_A, state_q inside {ST_DATA, ST_TAIL} |-> receiving_q, clk_i, checked)
+  `EP_ASSERT(FirstAfterWord_A, state_q == ST_FIRST |-> receiving_q, clk_i, checked)
   `EP_ASSERT(SlotInWord_A, slot_q < SlotW'(WordSlots), clk_i, checked)
   `EP_ASSERT_KNOWN(BlankKnown_A, blank_i, clk_i, checked)
   `EP_ASSERT_KNOWN(ControlKnown_A, {sync_valid_o, word_valid_o, hold_o, receiving_o, end_o}, clk_i,
@@ -553,8 +658,14 @@ module ep_mnch_dec
   `EP_COVER(ShortWord_C, deliver && short_word, clk_i, checked)
   `EP_COVER(Overrun_C, deliver && overrun, clk_i, checked)
   `EP_COVER(WordAtNextMidSync_C, deliver && mid_sync, clk_i, checked)
-  `EP_COVER(FirstHalfFails_C, state_q == ST_FIRST && listen && !pending_q, clk_i, checked)
+  `EP_COVER(ContiguousFails_C, state_q == ST_FIRST && listen, clk_i, checked)
   `EP_COVER(SecondHalfFails_C, state_q == ST_SECOND && listen, clk_i, checked)
+  `EP_COVER(FoundAfterNoise_C, sync_found && !receiving_q && (decide_q != '0), clk_i, checked)
+  `EP_COVER(FoundInResponse_C, sync_found && receiving_q, clk_i, checked)
+  `EP_COVER(FoundLongFirstHalf_C, sync_found && !found_pinned, clk_i, checked)
+  `EP_COVER(DecisionReleasedEarly_C, decision_over && signal && (decide_q != '0), clk_i, checked)
+  `EP_COVER(OnsetOnActiveLine_C, line_onset && signal, clk_i, checked)
+  `EP_COVER(EarlyOnset_C, early_onset, clk_i, checked)
   `EP_COVER(BlankedWhileReceiving_C, receiving_q && blank_i, clk_i, checked)
   `EP_COVER(BridgedCrossing_C, crossing && (line_lag != '0) && (state_q == ST_DATA), clk_i, checked)
 `endif

@@ -12,7 +12,8 @@ module ep_mnch_dec_filter #(
     output logic [     1:0] line_next_o,
     output logic [     1:0] line_o,
     output logic            change_o,
-    output logic [LagW-1:0] lag_o
+    output logic [LagW-1:0] lag_o,
+    output logic            sample_level_o
 );
 
   localparam int unsigned RunW = $clog2(GapSamples + 1);
@@ -95,6 +96,7 @@ module ep_mnch_dec_filter #(
   assign line_o = line_q;
   assign change_o = change_q;
   assign lag_o = lag_q;
+  assign sample_level_o = sample_signal;
 
 `ifndef SYNTHESIS
   logic checked;
@@ -104,7 +106,8 @@ module ep_mnch_dec_filter #(
   `EP_ASSERT(ChangeMatchesLine_A, change_o == (line_o != $past(line_o)), clk_i, checked)
   `EP_ASSERT(CrossingLagBridged_A, change_o && (^line_o) |-> lag_o < LagW'(GapSamples / 2), clk_i,
              checked)
-  `EP_ASSERT_KNOWN(LineKnown_A, {line_next_o, line_o, change_o, lag_o}, clk_i, checked)
+  `EP_ASSERT_KNOWN(LineKnown_A, {line_next_o, line_o, change_o, lag_o, sample_level_o}, clk_i,
+                   checked)
 `endif
 
 endmodule
