@@ -428,7 +428,25 @@ class Model:
         end = mid - SYNC_HALF + response_clocks(response)
         first_sync, first_word, _ = response.words[0]
         if response.junk:
-            result.outcome = OK if silent else NO_RESPONSE
+            # the broken status sync is no sync, but a data word behind it starts a response
+            if len(response.words) < 2:
+                result.outcome = OK if silent else NO_RESPONSE
+                result.faulty = not silent
+                return result, response
+            mid += WORD
+            first_sync, first_word, _ = response.words[1]
+            if mid > d:
+                # the RT's data word values are not modelled here, so only the sync type is compared
+                result.late_event = (first_sync << 16, mid, 1 << 16)
+                result.outcome = OK if silent else NO_RESPONSE
+                result.faulty = not silent
+                result.late_onset = mid - SYNC_HALF
+                result.late_end = end
+                return result, response
+            result.heard = True
+            result.reference = end if not self.d_always_reference else max(d, end)
+            result.last_mid = mid + WORD * (len(response.words) - 2)
+            result.outcome = FORMAT
             result.faulty = not silent
             return result, response
         if response.bus != bus:
@@ -705,7 +723,7 @@ class Model:
             if message.lateness > 1:
                 message.late_slack = slack
                 self.counters["late"] += 1
-                self.log(REGS.EV_LATE_START, message.index, bus, 0, message.lateness, start,
+                self.log(REGS.EV_LATE_START, message.index, desc.preferred_bus, 0, message.lateness, start,
                          check_attempt=False, detail_slack=slack)
         number = 0
         while True:
@@ -738,14 +756,15 @@ class Model:
     def late_response(self, message, record, candidate, bus, number):
         """A status after D is a late response when no attempt is open, and
         words on the other bus of the next attempt once that has started."""
-        detail, mid = record.late_event
+        detail, mid = record.late_event[:2]
+        mask = record.late_event[2] if len(record.late_event) > 2 else 0xFFFFFFFF
         onset = record.late_onset
         if record.extra_late is not None:
             extra_detail, extra_mid = record.extra_late
             self.log(REGS.EV_LATE_RESPONSE, message.index, record.bus, record.number, extra_detail, extra_mid,
                      check_index=False, check_attempt=False, optional=candidate is not None)
-        late = dict(check_index=False, check_attempt=False)
-        wrong = dict(check_bus=False)
+        late = dict(check_index=False, check_attempt=False, detail_mask=mask)
+        wrong = dict(check_bus=False, detail_mask=mask)
         if candidate is None or onset <= candidate - INPUT_LATENCY:
             self.log(REGS.EV_LATE_RESPONSE, message.index, record.bus, record.number, detail, mid, **late)
         elif onset >= candidate:
