@@ -12,7 +12,7 @@ include dv/model/model.mk
 include dv/formal/formal.mk
 
 RTL_FILES := rtl/ep_bc.f
-SRAM_MODEL := $(IHP_SRAM)/verilog/$(SRAM_MACRO).v
+SRAM_STUB := syn/sram_macro_stub.v
 
 .PHONY: ci lint lint-sim lint-synth elab test synth mutants clean
 
@@ -25,10 +25,11 @@ lint-sim:
 	verilator --lint-only -Wall -Irtl/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) --top-module ep_bc
 	slang -Irtl/pkg -F $(RTL_FILES) --top ep_bc -Werror=default --quiet
 
+# the synthesis build reads the RAM macro's port stub, as synthesis does
 lint-synth:
 	verilator --lint-only -Wall -DSYNTHESIS -Irtl/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) \
-	  $(SRAM_MODEL) --top-module ep_bc -Wno-fatal-for-lib
-	slang -DSYNTHESIS -Irtl/pkg -F $(RTL_FILES) -v $(SRAM_MODEL) --top ep_bc --quiet
+	  $(SRAM_STUB) --top-module ep_bc
+	slang -DSYNTHESIS -Irtl/pkg -F $(RTL_FILES) $(SRAM_STUB) --top ep_bc --quiet
 
 elab:
 	$(ELAB_CMD)

@@ -28,7 +28,9 @@ module ep_health
 
   localparam int unsigned TableRows = 128;
   localparam int unsigned ClearRowW = 7;
+`ifndef SYNTHESIS
   localparam int unsigned ClearLimit = 256;
+`endif
   localparam logic [ClearRowW-1:0] ClearLast = ClearRowW'(TableRows - 1);
   localparam logic [HealthCountW-1:0] FailuresMax = '1;
   localparam logic [StreakW-1:0] StreakMax = '1;

@@ -382,6 +382,10 @@ module ep_bc
     .event_ready_o      (event_ready)
   );
 
+  // bus B's gap timer copies bus A's and is read only by the checks below
+  logic unused_gap_copies;
+  assign unused_gap_copies = ^{enc_gap_expired, enc_gap_left[1]};
+
   // invariant 1, transmit half: one transmitter at a time
   `EP_ASSERT(one_transmitter, !(tx_inh_o[0] == 1'b0 && tx_inh_o[1] == 1'b0), clk_i, rst_n)
 
