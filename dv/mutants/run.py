@@ -42,7 +42,11 @@ def make_copy(row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return work, "line gone"
+        # the line may have moved; it is the same line when its text stands once in the file
+        places = [k + 1 for k, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return work, "line gone"
+        number = places[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
