@@ -29,7 +29,8 @@ class FrameModel(Model):
 
     The engine takes one message at a time. Whenever it is free, a captured
     aperiodic head runs if it fits before the next scheduled start, and the
-    next scheduled entry is taken otherwise.
+    next scheduled entry is taken otherwise. Skips and immediate failures pass
+    the engine too, so they are recorded after the message it holds.
     """
 
     def __init__(self, settings, descriptors, behaviours=None, end_counts=None, changes=(), **options):
@@ -47,6 +48,9 @@ class FrameModel(Model):
         self.withdrawn = []
         self.unasked = []
         self.frames_running = False
+        self.engine_busy = []
+        self.held_ends = []
+        self.armed_at = None
 
     # register snapshots
 
@@ -78,6 +82,9 @@ class FrameModel(Model):
         finally:
             self.settings = registers
         self.free = message.end
+        accepted = getattr(message, "accepted", None)
+        if accepted is not None:
+            self.engine_busy.append((accepted, message.end))
         return message
 
     def next_start(self, earliest, hold=None):
@@ -166,10 +173,36 @@ class FrameModel(Model):
                 continue
             return
 
+    # ends that no attempt decides
+
     def fail(self, index, outcome, cause):
         message = Message(index, self.descriptors[index], False)
         self.finish(message, outcome, cause)
+        self.hold_end(message)
         return message
+
+    def skip(self, index, cause, scheduled=True, frame=None, target=None):
+        message = super().skip(index, cause, scheduled, frame=frame, target=target)
+        self.hold_end(message)
+        return message
+
+    def hold_end(self, message):
+        """A skip or an immediate failure is decided at `cause` but reaches the
+        log through the retry engine, once the message it holds has ended."""
+        message.cause = message.end
+        self.held_ends.append((message, self.events[-1]))
+
+    def pass_engine(self):
+        """Move each held end behind the message that was accepted and not
+        ended at its cause. The end of a message armed ahead is known only
+        once the frames are run, so this waits until then."""
+        for message, event in self.held_ends:
+            for accepted, end in self.engine_busy:
+                if accepted < message.cause < end:
+                    message.end = end
+                    event.cause = end
+                    break
+        self.held_ends = []
 
     def fits(self, head, now, t0, limit):
         settings = head.settings
@@ -196,6 +229,7 @@ class FrameModel(Model):
                 self.free = hold[0] + 1
                 return None
         self.queue.pop(0)
+        self.armed_at = None
         message = Message(head.index, self.descriptor_at(head.index, head.captured), False)
         message.snapshot = settings
         message.accepted = now
@@ -234,6 +268,7 @@ class FrameModel(Model):
         self.overran = False
         self.last_scheduled = None
         self.armed_ahead = False
+        self.armed_at = None
         self.minor_count = self.settings_at(ticks[0] if ticks else enable).minor_count
         for frame in range(count):
             t0 = ticks[frame]
@@ -293,9 +328,13 @@ class FrameModel(Model):
                     break
                 position += 1
                 continue
+            # the next frame's first entry is armed even while a head waits
+            ahead = any(lists[number] for number in range(min(len(lists), self.minor_count)))
+            if ahead:
+                self.armed_at = now
             if aperiodic and self.queue and self.queue[0].captured is not None:
                 break
-            if any(lists[number] for number in range(min(len(lists), self.minor_count))):
+            if ahead:
                 self.armed_ahead = True
                 break
             arrivals = [time for time, kind, _ in self.queue_events
@@ -304,6 +343,7 @@ class FrameModel(Model):
                 break
             self.free = min(arrivals)
         if position < len(entries):
+            self.armed_at = None
             for index, _ in entries[position:]:
                 self.skip(index, limit, frame=frame)
             self.overran = overrun
@@ -313,14 +353,14 @@ class FrameModel(Model):
         """One scheduled entry, taken when the engine is free; False when it
         would start after `limit` (a start in the cycle of the tick wins)."""
         target = t0 + offset
+        descriptor = self.descriptor_at(index, self.walk_time)
         if out_of_order:
-            self.log(REGS.EV_OUT_OF_ORDER, index, 0, 0, offset, now, check_bus=False, check_attempt=False,
+            self.log(REGS.EV_OUT_OF_ORDER, index, descriptor.preferred_bus, 0, offset, now, check_attempt=False,
                      early=now - self.walk_time + 4)
         earliest = now if out_of_order else max(target, now)
-        message = Message(index, self.descriptor_at(index, self.walk_time), True, frame=frame, target=target,
-                          out_of_order=out_of_order)
+        message = Message(index, descriptor, True, frame=frame, target=target, out_of_order=out_of_order)
         message.snapshot = self.settings_at(self.walk_time)
-        message.accepted = now
+        message.accepted = now if self.armed_at is None else self.armed_at
         registers = self.settings
         self.settings = message.snapshot
         self.settle_unasked(earliest)
@@ -330,6 +370,7 @@ class FrameModel(Model):
             return False
         self.walk_time = now
         self.armed_ahead = False
+        self.armed_at = None
         if out_of_order:
             self.arm_slack = ARM_SLACK
         self.run(message, earliest)
@@ -356,6 +397,7 @@ class FrameModel(Model):
 
     def renumber(self):
         """Order the ends by time and count them again per descriptor."""
+        self.pass_engine()
         self.messages.sort(key=lambda message: message.end)
         counts = dict(self.first_end_counts)
         for message in self.messages:

@@ -330,8 +330,9 @@ def never_fits_settings():
 
 @cocotb.test()
 async def oversized_head_ahead_of_a_normal_entry(dut):
-    """A head whose worst case plus GAP is one clock over MINOR_PERIOD ends at once as NEVER_FITS, and the
-    entry behind it runs in the next gap it fits."""
+    """A head whose worst case plus GAP is one clock over MINOR_PERIOD fails as NEVER_FITS when it is captured,
+    its end is recorded once the fixed entry armed meanwhile has ended, and the entry behind it runs in the next
+    gap it fits."""
     rng = rng_for(23)
     bench, scenario = await open_scenario(dut, "oversized_head_ahead_of_a_normal_entry", minor_count=2,
                                           **never_fits_settings())
@@ -358,7 +359,8 @@ async def oversized_head_ahead_of_a_normal_entry(dut):
 @cocotb.test()
 async def head_that_fits_no_gap_times_out(dut):
     """A head exactly as long as MINOR_PERIOD less GAP, and one too long for every gap of a dense schedule,
-    each end as FIT_TIMEOUT after MINOR_COUNT ticks; the entry behind them then runs."""
+    each end as FIT_TIMEOUT after MINOR_COUNT ticks, recorded once the entry armed before that tick has ended;
+    the entry behind them then runs."""
     rng = rng_for(24)
     bench, scenario = await open_scenario(dut, "head_that_fits_no_gap_times_out", minor_count=3,
                                           **never_fits_settings())
@@ -384,6 +386,6 @@ async def head_that_fits_no_gap_times_out(dut):
     model = await check_run(scenario, pushes=times)
     checker = scenario.checker
     timeouts = model.of_outcome(FIT_TIMEOUT)
-    checker.equal([(m.index, m.end) for m in timeouts], [(4, scenario.ticks[3]), (5, scenario.ticks[6])],
-                  "model: FIT_TIMEOUT ends at the third tick after each capture")
+    checker.equal([(m.index, m.cause) for m in timeouts], [(4, scenario.ticks[3]), (5, scenario.ticks[6])],
+                  "model: FIT_TIMEOUT decided at the third tick after each capture")
     checker.check()

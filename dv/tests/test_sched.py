@@ -66,8 +66,8 @@ async def scheduled_starts_on_time_over_random_schedules(dut):
 
 @cocotb.test()
 async def sync_strobe_mid_message(dut):
-    """A tick while a long message runs: the rest of the frame ends as skipped, the overrun is logged and the
-    new frame's entries whose offsets pass meanwhile start late with their lateness."""
+    """A tick while a long message runs: the rest of the frame ends as skipped once that message has ended, the
+    overrun is logged and the new frame's entries whose offsets pass meanwhile start late with their lateness."""
     rng = rng_for(2)
     period = 30_000
     bench, scenario = await open_scenario(dut, "sync_strobe_mid_message", minor_period=period, minor_count=2,
