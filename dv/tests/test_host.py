@@ -3,12 +3,13 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from axi import OKAY, SLVERR, value
 from bench import start_log_reader
+from bus import PERIOD_PS
 from frames import (begin_ticks, check_run, finish, good_rts, open_scenario, plain, rng_for, settle)
 from model import Descriptor, decode_result
 from model_host import LogRing, Published, sent_versions
-from monitors import LogReader, read_counters
+from monitors import LogEntry, LogReader, read_counters
 from regs import REGS
-from rt import Behaviour, Reply
+from rt import Behaviour, Reply, command
 from scenario import LOG_BASE
 from transfers import make_descriptor
 
@@ -612,3 +613,116 @@ async def event_log_fills_and_overflows(dut):
     checker.equal(cleared, {name: 0 for name in cleared}, "counters after CLEAR_COUNTERS")
     checker.check()
 
+
+
+# a slot pattern no entry can hold, its reserved bits being set
+SLOT_MARKER = 0xA5A5_5A5A_F0F0_0F0F
+RACE_RING = 4
+RACE_INDEX = 1
+FILLER_INDEX = 2
+
+
+async def fill_ring(scenario, size):
+    """Queue descriptor errors, each one END_FAILED entry with no bus
+    activity, until the ring is full; the read index is left alone."""
+    host = scenario.host
+    read = await host.reg_read(REGS.LOG_RD_INDEX)
+    for _ in range(4 * size):
+        write = await host.reg_read(REGS.LOG_WR_INDEX)
+        missing = (read - 1 - write) % size
+        if missing == 0:
+            return write
+        if not await host.reg_read(REGS.APER_STATUS):
+            for _ in range(missing):
+                await host.reg_write(REGS.APER_PUSH, FILLER_INDEX)
+        await scenario.bench.sleep(100)
+    raise AssertionError(f"the ring of {size} entries did not fill")
+
+
+async def read_index_race(scenario, delta, lead=300):
+    """With the ring full, push a message that logs its completion and write
+    LOG_RD_INDEX to consume every entry `delta` clocks after the push.
+    Returns the entry's tag less the push cycle, or None when the entry was
+    dropped."""
+    bench = scenario.bench
+    host = scenario.host
+    checker = scenario.checker
+    size = 1 << RACE_RING
+    write = await fill_ring(scenario, size)
+    overflow = await host.reg_read(REGS.LOG_OVERFLOW)
+    completed = await host.reg_read(REGS.CNT_COMPLETED)
+    slot = LOG_BASE + REGS.LOG_ENTRY_BYTES * write
+    await host.write64(slot, SLOT_MARKER)
+    await host.write64(slot + 8, SLOT_MARKER)
+
+    # the writes are presented in the cycle after the mid-cycle wake-up
+    push = bench.now() + lead
+    await bench.timebase.wait_until(push, PERIOD_PS // 2)
+    await host.reg_write(REGS.APER_PUSH, RACE_INDEX)
+    await bench.timebase.wait_until(push + delta, PERIOD_PS // 2)
+    await host.reg_write(REGS.LOG_RD_INDEX, write)
+    await settle(bench, 2000)
+    await bench.sleep(1000)
+
+    what = f"LOG_RD_INDEX written {delta} clocks after the push"
+    checker.equal(await host.reg_read(REGS.LOG_RD_INDEX), write, f"{what}: LOG_RD_INDEX")
+    checker.equal(await host.reg_read(REGS.CNT_COMPLETED) - completed, 1, f"{what}: CNT_COMPLETED")
+    moved = await host.reg_read(REGS.LOG_WR_INDEX)
+    counted = await host.reg_read(REGS.LOG_OVERFLOW) - overflow
+    row0, row1 = await host.read_log_entry(LOG_BASE, write)
+    if moved == (write + 1) % size:
+        entry = LogEntry.decode(write, row0, row1)
+        checker.equal(counted, 0, f"{what}: LOG_OVERFLOW with the entry kept")
+        checker.equal((entry.code, entry.index, entry.reserved, entry.detail & 0xFF),
+                      (REGS.EV_END_COMPLETED, RACE_INDEX, 0, 1 << 4), f"{what}: kept entry")
+        return entry.tag - push
+    checker.equal(moved, write, f"{what}: LOG_WR_INDEX")
+    checker.equal(counted, 1, f"{what}: LOG_OVERFLOW with the entry dropped")
+    checker.equal((row0, row1), (SLOT_MARKER, SLOT_MARKER), f"{what}: slot of the dropped entry")
+    return None
+
+
+@cocotb.test()
+async def log_read_index_written_as_an_entry_is_appended(dut):
+    """The host consumes a full ring with one LOG_RD_INDEX write, moved one clock at a time across the append
+    of an entry: every trial keeps the entry whole or drops it whole and counts it, and the outcome changes
+    once, from kept to dropped, along the sweep."""
+    bench, scenario = await open_scenario(dut, "log_read_index_written_as_an_entry_is_appended", gap=200)
+    checker = scenario.checker
+    scenario.behave(5, Behaviour(Reply(response_time=400)))
+    scenario.add(RACE_INDEX, plain(scenario, 5, 1, log_success=True))
+    scenario.add(FILLER_INDEX, Descriptor(command(6, 0, 1, 1), buffer0=0))
+    await scenario.load()
+    await scenario.program()
+    await scenario.host.reg_write(REGS.LOG_SIZE, RACE_RING)
+    await scenario.host.reg_write(REGS.CTRL, REGS.CTRL_APER_ENABLE)
+    outcomes = {}
+
+    async def trial(delta):
+        if delta not in outcomes:
+            outcomes[delta] = await read_index_race(scenario, delta)
+        return outcomes[delta]
+
+    # bracket the append, then bisect to the change
+    kept, dropped = 40, 12_000
+    if await trial(kept) is None or await trial(dropped) is not None:
+        checker.errors.append(f"no change of outcome between writes {kept} and {dropped} clocks after the push")
+        checker.check()
+    while dropped - kept > 1:
+        middle = (kept + dropped) // 2
+        if await trial(middle) is None:
+            dropped = middle
+        else:
+            kept = middle
+
+    # every clock around the change
+    for delta in range(kept - 6, dropped + 7):
+        await trial(delta)
+    sweep = sorted(outcomes.items())
+    flips = sum(1 for (_, a), (_, b) in zip(sweep, sweep[1:]) if (a is None) != (b is None))
+    checker.equal(flips, 1, f"changes of outcome along the sweep {[(d, t is not None) for d, t in sweep]}")
+    tags = {tag for tag in outcomes.values() if tag is not None}
+    checker.equal(len(tags), 1, f"entry tags less the push cycle {sorted(tags)}")
+    dut._log.info(f"the last write that let the entry in came {kept} clocks after the push, the entry tag"
+                  f" {sorted(tags)} after it, over {len(outcomes)} trials")
+    checker.check()
