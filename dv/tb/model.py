@@ -531,7 +531,8 @@ class Model:
                     record.status1 = None
                     record.response_time = None
                     record.outcome = NO_RESPONSE
-                    record.health.append((second.rt, False))
+                    if not desc.broadcast:
+                        record.health.append((second.rt, False))
                     end = mid - SYNC_HALF + WORD
                     record.reference = max(p + s.timeout, end)
                     record.d = p + s.timeout
@@ -543,7 +544,7 @@ class Model:
                     record.extra_late = (status[1] | status[0] << 16, mid)
                     one.late_end = max(one.late_end, mid - SYNC_HALF + WORD)
                 record.outcome = one.outcome
-                if one.faulty:
+                if one.faulty and not desc.broadcast:
                     record.health.append((second.rt, False))
                 record.reference = one.reference
                 record.d = p + s.timeout
