@@ -1,0 +1,130 @@
+# Epernay-BC
+
+Epernay-BC is a dual-redundant MIL-STD-1553B bus controller IP block in
+SystemVerilog. It runs a time-triggered major/minor-frame schedule of 256
+message descriptors, retries failed messages with automatic A/B bus
+switching, keeps a 31-terminal bus-health table and time-tags every received
+word with the chip time. The target is IHP SG13G2 at one 64 MHz clock, and a
+chip instantiates four copies that share the clock, the chip time and the
+minor-frame sync strobe.
+
+```
+             sync_i  chip_time_i                       AXI4-Lite slave
+                |        |                                   |
+        +-------v--------v------+   offers   +---------------v---------------+
+        |  ep_sched             |            |  ep_host                      |
+        |  frames, lists,       |            |  registers, counters, arbiter |
+        |  duration, aperiodic  |            |  commit, ping-pong, event log |
+        +-----------+-----------+            |  +-------------------------+  |
+                    | offer                  |  | message RAM 2048 x 64   |  |
+        +-----------v-----------+   ends     |  +-------------------------+  |
+        |  ep_retry             |----------->|                               |
+        |  policies, bus choice |            +--^------------^------------^--+
+        +-----+-----------+-----+               | RAM        | RAM        | RAM
+              | attempt   | health events       |            |            |
+        +-----v------+  +-v-----------+         |            |            |
+        | ep_msg_seq |  | ep_health   |---------+            |            |
+        | one attempt|  | per RT, bus |                      |            |
+        +--+------^--+  +-------------+                      |            |
+           |      |        ep_msg_seq ------------------------+            |
+   +-------v---+ ++-----------+                   ep_sched ----------------+
+   |ep_mnch_enc| |ep_mnch_dec |   x2, bus A and bus B
+   +----+------+ +-----^------+
+        |              |
+   tx_p/tx_n/tx_inh    rx_p/rx_n
+```
+
+## Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/interface.rst` | ports, registers, message RAM, timing reference points and every rule seen from outside |
+| `doc/microarchitecture.rst` | units and the contracts between them |
+| `doc/design_review.rst` | review findings, fixes and covering tests |
+| `doc/models.rst` | protocol models and what they decided |
+| `doc/formal.rst` | formal properties and results |
+| `doc/testplan.rst` | test plan and cover points |
+| `sw/include/ep_bc_regs.h` | register and RAM layout header for software |
+| `tools/README.rst` | the tools and the step each one runs |
+
+## Building and testing
+
+The test command, which CI runs, is:
+
+```
+make ci
+```
+
+It runs `lint` (Verilator `-Wall` and slang on the simulation and synthesis
+builds, waivers with reasons in `rtl/lint/verilator.vlt`), `elab` (synthesis
+reads the whole design and refuses latches, combinational loops, undriven and
+multiply driven nets) and `test` (the decoder testbench and every top-level
+cocotb test on the team's simulator, in parallel, from a random initial state
+with assertions on; it closes with one `N passed, N failed` line). The tool
+commands are kept in `tools/`. Further targets:
+
+| Target | What it runs |
+| --- | --- |
+| `make synth` | synthesis of the whole block for IHP SG13G2, slow corner, with the RAM macro |
+| `make jitter` | the decoder's 10,000-word jitter target |
+| `make model` | the Murphi protocol models (outside CI) |
+| `make formal` | the SymbiYosys proofs and their SVA twins |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv` |
+| `make coverage` | line and branch coverage of the top-level tests on Verilator |
+
+The RTL file list is `rtl/ep_bc.f`. The message RAM wrapper
+`rtl/lib/ep_sram_2048x64.sv` instantiates `RM_IHPSG13_1P_2048x64_c2_bm_bist`
+when `SYNTHESIS` is defined and holds a behavioural model otherwise.
+
+## Features
+
+Each feature below is in the unit the architecture names, wired into `ep_bc`,
+and driven through the ports by at least one passing top-level test checked
+against the Python reference model in `dv/tb`.
+
+- Manchester II encoders for both buses: command/status and data syncs, odd
+  parity, 32-clock half-bits, start at a target frame time, shared gap timer,
+  transmitter fail-safe.
+- Oversampling decoders listening on both buses at all times: glitch filter,
+  sync confirmation at 76 clocks per half, zero-crossing tracking, error
+  flags, contiguity, mid-sync time tags exact to one clock, own-echo
+  blanking, start holds.
+- Message sequencer for BC-RT, RT-BC, RT-RT, mode codes with and without
+  data, and broadcast BC-RT, RT-RT and mode codes, with up to 32 data words,
+  status and response-time checks, tagged buffers, wrong-bus and late
+  response records.
+- Retry and bus-switch engine with eight policies (retry count, same-bus or
+  alternate first, trigger mask), first-bus choice from the health bitmap,
+  forced bus, descriptor checks, ping-pong buffers.
+- Bus-health table per RT and bus in the message RAM, demoted bitmap,
+  demotion and restoration with hysteresis, torn-free snapshots, restore
+  command, post-reset clear.
+- Frame scheduler with `START_TIME`, minor and major frames, lookahead
+  capture across frames, worst-case duration, aperiodic queue with fit check,
+  `NEVER_FITS` and `FIT_TIMEOUT`, withdrawal, late-start and overrun records.
+- Host unit: AXI4-Lite slave, registers and saturating counters, RAM arbiter,
+  descriptor commit, ping-pong state with the host's swap toggle, event log
+  ring with overflow count, SLVERR on refused accesses.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| scheduled start against `T0 + offset` | within one clock | worst 0 clocks over 166 starts | `make test-sched` |
+| alternate-bus retry start against `D + GAP` | within one clock | worst 0 clocks over 107 retries | `make test-retry` |
+| response time | within one clock | error 0 clocks in 91 responses swept clock by clock | `make test-corners` |
+| decoder word errors, 10,000 words, ±120 ns jitter | 0 | 0 | `make jitter` |
+| top-level and decoder tests | all pass | 80 passed, 1 known failure | `make test` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz | no negative slack | 28,517 cells (5,382 flops), met with 0.03 ns by the synthesis estimate | `make synth` |
+
+## Known issues
+
+| Issue | Reason |
+| --- | --- |
+| `test_corners.rt_rt_sender_past_timeout_receiver_answers` fails: after an RT-RT attempt whose transmitting RT answers after `D`, the retry can start before the receiving RT's status and collide with it | the sequencer keeps an RT-RT attempt open through the receiving RT's window only when the first window heard a word in time |
+| The fail-safe cannot trip through the ports | the `FAILSAFE` minimum (43,520 clocks) exceeds the longest legal transmission (42,240), so its test forces a lower value on an internal net |
+| End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or armed ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
+| A push right after flushing a full aperiodic queue can get SLVERR while a message runs | flushed entries keep their queue places until their ends pass the retry engine |
+| A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
+| The decoder loses about a quarter of words when every zero crossing sits at exactly ±120 ns | the target's uniformly distributed ±120 ns jitter passes with no error; the extreme bimodal case exceeds the bit-centre sampling window |
+| Layout (`make pnr`), equivalence checking of a routed netlist and gate-level simulation were not run | not built yet; they belong to a release, not to each landing |
