@@ -19,12 +19,12 @@ Every property is a clocked ``assert property`` of one expression, because
 that is what the proof front end accepts. Cover statements show that each
 checked case is reachable.
 
-The proofs run k-induction with the smtbmc engine and Yices. Where the
-property alone is not inductive, the harness adds strengthening lemmas that
-tie the observer to the unit's own registers. The lemmas are assertions too
-and are proved in the same run, so they add no assumption. They name internal
-registers and state codes of the unit and must follow it when the unit
-changes.
+The proofs run k-induction with the smtbmc engine and Yices, and the one
+bounded check runs with Bitwuzla. Where the property alone is not inductive,
+the harness adds strengthening lemmas that tie the observer to the unit's own
+registers. The lemmas are assertions too and are proved in the same run, so
+they add no assumption. They name internal registers and state codes of the
+unit and must follow it when the unit changes.
 
 The RAM arbiter is proved with a model of the RAM macro that keeps one row,
 chosen freely by the proof and then held, and returns arbitrary data for every
@@ -61,8 +61,12 @@ Properties and results
 ----------------------
 
 The table gives the result of the last ``make formal``. "Proved" means
-k-induction closed at the stated depth, which is an unbounded proof. No
-property is bounded only.
+k-induction closed at the stated depth, which is an unbounded proof. "Bounded"
+means that no counterexample exists within the stated number of clocks from
+reset, which is enough for an event to wait behind three others and be
+written, though not for the ring to fill. ``log_event_rows`` is bounded
+because its proof would need the contents of the writer's event queue, which
+the proof front end cannot name, and k-induction without them does not close.
 
 ========================= ========== ======================================== =================
 Property                  Unit       Rule                                     Result
@@ -122,6 +126,12 @@ log_row_slot              log writer rows go only to the entry at the write   pr
                                      index
 log_no_overrun            log writer the write index never runs onto the read proved, k = 6
                                      index
+log_event_kept            log writer an accepted event stays queued until it  proved, k = 6
+                                     leaves the writer
+log_event_rows            log writer an event's two rows carry its own tag    bounded, 18 clocks
+                                     and fields, in acceptance order
+log_drop_counted          log writer every drop counts once in                proved, k = 6
+                                     ``LOG_OVERFLOW``
 ========================= ========== ======================================== =================
 
 The failing property is checked in its own task (``aper_full``), so that it
@@ -158,18 +168,18 @@ Running
 ``make formal`` runs every proof task and then the twins, and fails when a
 proof fails or stays undecided or the simulation fails. ``make formal-enc``,
 ``formal-aper``, ``formal-arb``, ``formal-retry``, ``formal-log`` and
-``formal-sva`` run one part. Work folders and logs go to ``build/formal``.
-The whole target took under a minute on an 8-core machine.
+``formal-sva`` run one part. Work folders and logs go to ``build/formal``. The
+whole target used 4 minutes of processor time in its last run, three of them
+in the bounded log check, which runs on one core.
 
 Not covered
 -----------
 
 The proofs are safety properties. That a message eventually ends, or that a
 queued entry eventually leaves the queue, depends on the sequencer and the
-scheduler and is not proved. The encoder proof does not check the Manchester levels
-of the words. The
-queue proof leaves out the fit check and the fit timeout. The retry proof does
-not check the first bus against the health table, the ping-pong buffer or the
-health events. The log proof does not check the content of the rows or that every
-accepted event is written or counted in ``LOG_OVERFLOW``. The decoder, the
-sequencer, the health table and the descriptor commit have no proof.
+scheduler and is not proved. The encoder proof does not check the Manchester
+levels of the words. The queue proof leaves out the fit check and the fit
+timeout. The retry proof does not check the first bus against the health
+table, the ping-pong buffer or the health events. The content of the log rows
+is checked only to 18 clocks from reset. The decoder, the sequencer, the
+health table and the descriptor commit have no proof.

@@ -13,6 +13,7 @@ module ep_log_formal
     input  logic                        rd_write_i,
     input  logic       [ LogIndexW-1:0] rd_index_i,
     input  logic                        clear_overflow_i,
+    input  logic                        pick_i,
     input  logic                        gnt_i,
     output logic       [NumSources-1:0] event_ready_o,
     output logic       [ LogIndexW-1:0] wr_index_o,
@@ -79,6 +80,57 @@ module ep_log_formal
       .mask_o     (mask)
   );
 
+  // events followed through the queue in front of the writer
+  localparam int unsigned Depth = 4;
+
+  logic accept;
+  event_t accepted;
+  logic [$clog2(Depth):0] queued;
+  logic event_tracking;
+  logic [$clog2(Depth)-1:0] event_ahead;
+  event_t tracked_event;
+  chip_time_t tracked_tag;
+  logic drop_counted;
+  logic event_at_head;
+  ram_data_t row_expected;
+
+  always_comb begin
+    accept   = 1'b0;
+    accepted = '0;
+    for (int i = 0; i < NumSources; i++) begin
+      if (event_valid_i[i] && event_ready_o[i]) begin
+        accept   = 1'b1;
+        accepted = event_i[i];
+      end
+    end
+  end
+
+  ep_log_event_observer #(
+      .Depth(Depth)
+  ) u_event_observer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .accept_i        (accept),
+      .event_i         (accepted),
+      .time_i          (time_i),
+      .pop_i           (u_log.pop),
+      .drop_i          (u_log.drop),
+      .clear_overflow_i(clear_overflow_i),
+      .overflow_i      (overflow),
+      .pick_i          (pick_i),
+      .count_o         (queued),
+      .tracking_o      (event_tracking),
+      .ahead_o         (event_ahead),
+      .event_o         (tracked_event),
+      .tag_o           (tracked_tag),
+      .drop_counted_o  (drop_counted)
+  );
+
+  assign event_at_head = event_tracking && (event_ahead == '0);
+  assign row_expected = ram_req.addr[0] ?
+      {tracked_event.detail, 12'h000, tracked_event.attempt, tracked_event.bus,
+       tracked_event.index, tracked_event.code} : tracked_tag;
+
 `ifdef FORMAL
 
   ep_formal_power u_power (
@@ -119,6 +171,18 @@ module ep_log_formal
   log_no_overrun :
   assert property (@(posedge clk_i) !(rst_ni && advanced) || (wr_index_o != rd_index_o));
 
+  // every accepted event leaves the queue in order, either as the two rows
+  // of its entry with its own tag and fields or as a drop that is counted
+  log_event_kept :
+  assert property (@(posedge clk_i)
+      !(rst_ni && event_tracking) || (32'(event_ahead) < 32'(queued)));
+`ifdef LOG_EVENTS
+  log_event_rows :
+  assert property (@(posedge clk_i)
+      !(rst_ni && event_at_head && row_write) || (ram_req.wdata == row_expected));
+`endif  log_drop_counted :
+  assert property (@(posedge clk_i) !rst_ni || drop_counted);
+
   log_advance_seen :
   cover property (@(posedge clk_i) rst_ni && advanced);
   log_restart_seen :
@@ -142,6 +206,10 @@ module ep_log_formal
                                              (u_observer.row1_q == advanced))) &&
                   (u_observer.row1_q || advanced || u_observer.restart_q ||
                    (wr_index_o == wr_before))));
+  log_writer_queue :
+  assert property (@(posedge clk_i)
+      !rst_ni || ((queued == u_log.count_q) && (32'(queued) <= Depth) &&
+                  ((state == StateCheck) || (queued != '0))));
   log_writer_ring :
   assert property (@(posedge clk_i)
       !rst_ni || (((wr_index_o & ~mask) == '0) && ((rd_index_o & ~mask) == '0) &&
@@ -150,15 +218,25 @@ module ep_log_formal
 `else
 
   ep_log_sva u_sva (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .restart_i  (restart_i),
-      .wr_index_i (wr_index_o),
-      .rd_index_i (rd_index_o),
-      .mask_i     (mask),
-      .row_write_i(row_write),
-      .slot_ok_i  (slot_ok),
-      .rows_done_i(rows_done)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .restart_i       (restart_i),
+      .wr_index_i      (wr_index_o),
+      .rd_index_i      (rd_index_o),
+      .mask_i          (mask),
+      .row_write_i     (row_write),
+      .slot_ok_i       (slot_ok),
+      .rows_done_i     (rows_done),
+      .accept_i        (accept),
+      .event_i         (accepted),
+      .time_i          (time_i),
+      .queued_i        (queued),
+      .pop_i           (u_log.pop),
+      .drop_i          (u_log.drop),
+      .row_addr_i      (ram_req.addr),
+      .row_data_i      (ram_req.wdata),
+      .clear_overflow_i(clear_overflow_i),
+      .overflow_i      (overflow)
   );
 
 `endif

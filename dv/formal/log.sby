@@ -1,18 +1,23 @@
 [tasks]
 prove
+events
 cover
 
 [options]
 prove: mode prove
 prove: depth 6
+events: mode bmc
+events: depth 18
 cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+~events: smtbmc yices
+events: smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -I. ep_pkg.sv ep_formal_power.sv ep_host_first.sv ep_host_log.sv ep_log_observer.sv ep_log_formal.sv --top ep_log_formal
+events: read_slang -DSYNTHESIS -DFORMAL -DLOG_EVENTS -I. ep_pkg.sv ep_formal_power.sv ep_host_first.sv ep_host_log.sv ep_log_observer.sv ep_log_event_observer.sv ep_log_formal.sv --top ep_log_formal
+~events: read_slang -DSYNTHESIS -DFORMAL -I. ep_pkg.sv ep_formal_power.sv ep_host_first.sv ep_host_log.sv ep_log_observer.sv ep_log_event_observer.sv ep_log_formal.sv --top ep_log_formal
 prep -top ep_log_formal
 
 [files]
@@ -22,4 +27,5 @@ ep_formal_power.sv
 ../../rtl/host/ep_host_first.sv
 ../../rtl/host/ep_host_log.sv
 ep_log_observer.sv
+ep_log_event_observer.sv
 ep_log_formal.sv

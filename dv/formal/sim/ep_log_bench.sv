@@ -95,6 +95,7 @@ module ep_log_bench
       .rd_index_i      (rd_index),
       .clear_overflow_i(clear_overflow),
       .gnt_i           (gnt),
+      .pick_i          (choice[7]),
       .event_ready_o   (event_ready),
       .wr_index_o      (wr_index),
       .rd_index_o      (rd_now),

@@ -10,6 +10,7 @@
 ../ep_retry_observer.sv
 ../ep_retry_formal.sv
 ../ep_log_observer.sv
+../ep_log_event_observer.sv
 ../ep_log_formal.sv
 ep_enc_sva.sv
 ep_enc_bench.sv
