@@ -162,6 +162,12 @@ attempts, log drops and restarts during an entry) was not reached. In the last
 run every case was reached and only ``AperFullRefused_A``, the twin of
 ``aper_full_refused``, failed.
 
+The twin of a property carries its name in mixed case with ``_A`` appended
+(``enc_failsafe_bound`` becomes ``EncFailsafeBound_A``). The read return of
+the arbiter has two twins, one for each direction. ``aper_entry_kept`` and
+``log_event_kept`` have none of their own, because the order twins end only at
+the entry's pop.
+
 Running
 -------
 

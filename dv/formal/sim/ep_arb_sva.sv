@@ -32,8 +32,8 @@ module ep_arb_sva #(
 
   // each read answered once, to its own requester, two cycles on
   for (genvar i = 0; i < NumReq; i++) begin : g_return
-    `EP_ASSERT(ArbReadAnswered_A, gnt_i[i] && !write_i[i] |=> ##1 rvalid_i[i])
-    `EP_ASSERT(ArbAnswerAsked_A, rvalid_i[i] |-> $past(gnt_i[i] && !write_i[i], 2))
+    `EP_ASSERT(ArbReadReturn_A, gnt_i[i] && !write_i[i] |=> ##1 rvalid_i[i])
+    `EP_ASSERT(ArbReadReturnAsked_A, rvalid_i[i] |-> $past(gnt_i[i] && !write_i[i], 2))
   end
 
   `EP_ASSERT(ArbReadData_A, data_due_i |-> data_match_i)

@@ -38,8 +38,8 @@ module ep_retry_sva
   assign requeued = withdrawn_i && requeue_asked_q;
 
   // one end report per accepted offer, none without one
-  `EP_ASSERT(RetryEndBeforeOffer_A, offer_take_i |=> !offer_take_i until (end_take_i || requeued))
-  `EP_ASSERT(RetryOneEnd_A, end_take_i || requeued |=> !end_take_i until offer_take_i)
+  `EP_ASSERT(RetryOfferAfterEnd_A, offer_take_i |=> !offer_take_i until (end_take_i || requeued))
+  `EP_ASSERT(RetryEndOwed_A, end_take_i || requeued |=> !end_take_i until offer_take_i)
 
   // attempts never above 1 + retries, and the report counts those that started
   property attempt_bound_p;
@@ -69,7 +69,7 @@ module ep_retry_sva
         (offer_take_i || (end_take_i && (attempts_i == starts) && (starts <= 4'(retries) + 4'd1)));
   endproperty
 
-  `EP_ASSERT(RetryAttemptBound_A, attempt_bound_p)
+  `EP_ASSERT(RetryArmBound_A, attempt_bound_p)
   `EP_ASSERT(RetryAttemptsReported_A, attempts_reported_p)
 
   // a forced bus holds for every attempt; otherwise each retry goes to the
