@@ -1,27 +1,0 @@
-[tasks]
-prove
-cover
-
-[options]
-prove: mode prove
-prove: depth 6
-cover: mode cover
-cover: depth 40
-
-[engines]
-prove: abc pdr
-cover: smtbmc yices
-
-[script]
-read_slang -DSYNTHESIS -DFORMAL -I. ep_pkg.sv ep_formal_power.sv ep_host_first.sv ep_host_log.sv ep_log_observer.sv ep_log_event_observer.sv ep_log_formal.sv --top ep_log_formal
-prep -top ep_log_formal
-
-[files]
-ep_formal_power.sv
-../../rtl/pkg/ep_pkg.sv
-../../rtl/pkg/ep_assert.svh
-../../rtl/host/ep_host_first.sv
-../../rtl/host/ep_host_log.sv
-ep_log_observer.sv
-ep_log_event_observer.sv
-ep_log_formal.sv
