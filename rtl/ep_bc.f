@@ -9,6 +9,7 @@ dec/ep_mnch_dec_filter.sv
 dec/ep_mnch_dec.sv
 seq/ep_seq_pkg.sv
 seq/ep_seq_timer.sv
+seq/ep_seq_trail.sv
 seq/ep_seq_stream.sv
 seq/ep_seq_check.sv
 seq/ep_seq_store.sv

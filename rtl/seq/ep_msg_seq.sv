@@ -33,6 +33,7 @@ module ep_msg_seq
     input  rx_word_t        [NumBuses-1:0] dec_word_i,
     input  logic            [NumBuses-1:0] dec_receiving_i,
     output logic                           deadline_o,
+    output logic                           hold_o,
     output ram_req_t                       ram_req_o,
     input  ram_rsp_t                       ram_rsp_i,
     output logic                           event_valid_o,
@@ -95,6 +96,7 @@ module ep_msg_seq
   logic [NumBuses-1:0] new_response;
   logic [NumBuses-1:0] response_end;
   logic [NumBuses-1:0] tag_late;
+  logic [NumBuses-1:0] accepted;
   window_time_t [NumBuses-1:0] sync_tag;
   window_time_t now;
 
@@ -123,6 +125,7 @@ module ep_msg_seq
   logic heard_d;
   logic resp_word;
   logic resp_end;
+  logic trail_deadline;
 
   // receive writer
   logic store_valid;
@@ -320,6 +323,7 @@ module ep_msg_seq
     assign new_response[index] = dec_sync_valid_i[index] && !in_response_q[index];
     assign response_end[index] = in_response_q[index] && receiving_q[index] &&
         !dec_receiving_i[index];
+    assign accepted[index] = new_response[index] && (class_d[index] == RX_ACCEPT);
   end
 
   always_comb begin
@@ -441,7 +445,27 @@ module ep_msg_seq
     end
   end
 
-  assign deadline_o = window_deadline && !heard_q;
+  assign deadline_o = (window_deadline && !heard_q) || trail_deadline;
+
+  // the receiving rt's window after a transmitting rt's response that no first window took
+  ep_seq_trail u_trail (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (now),
+      .started_i     (started_o),
+      .bus_i         (bus),
+      .plan_i        (receive_plan_q),
+      .timeout_i     (attempt_q.timing.timeout),
+      .first_open_i  (last_parity && (state_q == SEQ_RUN)),
+      .later_open_i  (check_start_ref),
+      .accept_i      (accepted),
+      .new_response_i(new_response),
+      .word_valid_i  (dec_word_valid_i),
+      .word_i        (dec_word_i),
+      .response_end_i(response_end),
+      .hold_o        (hold_o),
+      .deadline_o    (trail_deadline)
+  );
 
   ep_seq_check u_check (
       .clk_i        (clk_i),
@@ -578,7 +602,7 @@ module ep_msg_seq
   `EP_ASSERT(ReceivingAfterSyncB_A, new_response[1] |=> dec_receiving_i[1])
   `EP_ASSERT(WordInResponse_A, (dec_word_valid_i & ~in_response_q) == '0)
   `EP_ASSERT_KNOWN(ControlKnown_A, {arm_ready_o, done_valid_o, aborted_o, started_o, enc_valid_o,
-                                    enc_abort_o, deadline_o, ram_req_o.req, event_valid_o})
+                                    enc_abort_o, deadline_o, hold_o, ram_req_o.req, event_valid_o})
   `EP_ASSERT_KNOWN(InputsKnown_A, {arm_valid_i, abort_i, enc_started_i, enc_mid_parity_i,
                                    enc_failsafe_i, dec_sync_valid_i, dec_word_valid_i,
                                    dec_receiving_i, ram_rsp_i.gnt, ram_rsp_i.rvalid, event_ready_i})

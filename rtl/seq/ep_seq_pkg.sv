@@ -40,6 +40,15 @@ package ep_seq_pkg;
     CHECK_END     = 2'd3
   } check_phase_e;
 
+  // the receiving rt's window that follows a response of the transmitting rt
+  // no attempt was waiting for
+  typedef enum logic [1:0] {
+    TRAIL_IDLE   = 2'd0,
+    TRAIL_SENDER = 2'd1,
+    TRAIL_WINDOW = 2'd2,
+    TRAIL_HEARD  = 2'd3
+  } trail_state_e;
+
   // transfer plan, decoded once at arming
   typedef struct packed {
     logic                  send_ram;
