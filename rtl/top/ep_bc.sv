@@ -142,6 +142,7 @@ module ep_bc
   logic [NumBuses-1:0] dec_end;
 
   logic deadline;
+  logic seq_hold;
   logic gap_restart;
   logic gap_restart_rx;
   logic start_hold;
@@ -149,7 +150,7 @@ module ep_bc
   // both gap timers restart on the same events, so they agree
   assign gap_restart = |enc_end | |enc_failsafe | deadline;
   assign gap_restart_rx = |dec_end;
-  assign start_hold = |dec_hold;
+  assign start_hold = |dec_hold | seq_hold;
 
   for (genvar bus = 0; bus < NumBuses; bus++) begin : g_bus
     ep_mnch_enc u_enc (
@@ -227,6 +228,7 @@ module ep_bc
     .dec_word_i      (dec_word),
     .dec_receiving_i (dec_receiving),
     .deadline_o      (deadline),
+    .hold_o          (seq_hold),
     .ram_req_o       (ram_req[RamSeq]),
     .ram_rsp_i       (ram_rsp[RamSeq]),
     .event_valid_o   (event_valid[EventSeq]),
