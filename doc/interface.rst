@@ -295,8 +295,15 @@ with the rules above. When it passes, the receiving RT's window starts at
 ``P2``. A no-response or format error in the first window is charged to the
 transmitting RT. If the first window fails but some word was received in it,
 the attempt stays open through the second window, measured from the last
-word received, so that the receiving RT's status never meets the retry. A
-status from the receiving RT that arrives while the first window awaits the
+word received, so that the receiving RT's status never meets the retry.
+A response that no first window took, whose first word is a valid status from
+the transmitting RT of the last attempt to start on its bus, while at most
+one attempt has started after that one (it came after ``D``, or after the
+attempt ended), is likewise followed by the receiving RT's window from its
+own ``P2``. No transmission starts until that window's ``D``, which is then a
+gap reference point, or until a response heard in it has ended, and that
+response is discarded and logged as described below.
+A status from the receiving RT that arrives while the first window awaits the
 transmitting RT's status (its RT address is ``command1``'s) is logged as
 ``UNEXPECTED`` and the attempt counts as no response from the transmitting
 RT.
