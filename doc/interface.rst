@@ -120,7 +120,9 @@ from its own end, not from its window's ``D``.
 A start is held for at most one sync decision time (193 clocks) after a
 line-activity onset on either bus that is not the block's own echo, and,
 once a valid sync is confirmed, until that response ends (19 clocks after the
-line goes idle). Activity that fails to form a sync releases the hold. A
+line goes idle). After an RT-RT attempt, a status from its transmitting RT
+that no window accepted also holds the start through the receiving RT's
+window that follows it, as "Outcome of one attempt" states. Activity that fails to form a sync releases the hold. A
 start that is held by an onset in the decision time before its release is
 therefore later than ``reference + GAP``.
 

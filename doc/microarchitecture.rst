@@ -111,8 +111,11 @@ Retry engine to sequencer
 * ``done_valid`` pulses once per attempt that started, or that ended without
   starting because of a fail-safe inhibit, with an ``attempt_result_t``.
   The retry engine always takes it.
-* ``deadline`` pulses in the cycle of every timeout instant ``D`` and
-  restarts both gap timers.
+* ``deadline`` pulses in the cycle of every timeout instant ``D`` of a
+  window that heard no response, and restarts both gap timers.
+* ``hold`` from the sequencer joins the decoders' holds on the encoders'
+  start. It covers the receiving RT's window after an RT-RT attempt whose
+  transmitting RT answered outside any open window.
 
 The sequencer decides that no response came at ``D + DecConfirmDelay``, when
 any sync with ``S <= D`` has been confirmed by the decoder.
