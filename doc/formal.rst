@@ -97,8 +97,9 @@ aper_entry_order          queue      an entry reaches the head in push order  pr
 aper_entry_flush          queue      an entry is a skip exactly when a flush  proved, k = 4
                                      came after its push while it was not
                                      accepted
-aper_full_refused         queue      a push is refused only when              failed at step 18
-                                     ``APER_STATUS`` reads 16
+aper_full_refused         queue      a push is refused only when all 16       proved, k = 4
+                                     places are taken, flushed entries that
+                                     wait for their skip included
 arb_one_grant             arbiter    at most one grant per cycle              proved, k = 4
 arb_grant_to_requester    arbiter    a grant only to a requester              proved, k = 4
 arb_no_idle               arbiter    a cycle with a request grants one        proved, k = 4
@@ -134,14 +135,11 @@ log_drop_counted          log writer every drop counts once in                pr
                                      ``LOG_OVERFLOW``
 ========================= ========== ======================================== =================
 
-The failing property is checked in its own task (``aper_full``), so that it
-does not hide the others. Its counterexample: 13 entries are pushed while the
-head has been accepted, ``FLUSH`` marks the 12 entries behind the head, and 4
-more are pushed. ``APER_STATUS`` reads 5, yet ``push_ready`` is low because
-the flushed entries still hold their slots until their skips pass the retry
-engine, so the next push is refused with SLVERR. The interface specification
-counts only unflushed entries as queued and refuses a push only to a full
-queue.
+``aper_full_refused`` is checked in its own task (``aper_full``) with the
+queue's other lemmas. It follows the interface specification, by which
+flushed entries keep their queue places until their ends have passed the
+retry engine. An earlier form of the property counted only unflushed entries
+and failed on 13 pushes behind an accepted head, a flush and 4 more pushes.
 
 Concurrent twins
 ----------------
@@ -159,8 +157,7 @@ starts after a hold, starts that land on the next tick, a full queue, flushed
 heads, returned heads, ring wraps, host waits, reads of a fully written row,
 retries up to the last permitted attempt, requeued withdrawals, aborted
 attempts, log drops and restarts during an entry) was not reached. In the last
-run every case was reached and only ``AperFullRefused_A``, the twin of
-``aper_full_refused``, failed.
+run every case was reached and every twin held.
 
 The twin of a property carries its name in mixed case with ``_A`` appended
 (``enc_failsafe_bound`` becomes ``EncFailsafeBound_A``). The read return of

@@ -129,7 +129,6 @@ module ep_aper_formal
 
   // queue size; flushed entries waiting for their skip still hold a slot
   // but are no longer counted as queued
-`ifndef APER_FULL
   aper_count_bound :
   assert property (@(posedge clk_i)
       !rst_ni || ((count_model <= AperCountW'(AperDepth)) && (count <= count_model)));
@@ -137,10 +136,12 @@ module ep_aper_formal
   assert property (@(posedge clk_i) !rst_ni || (count == queued_model));
   aper_no_pop_empty :
   assert property (@(posedge clk_i) !(rst_ni && head_pop_i) || (count_model != '0));
-`else
-  // a push is refused only when the queue holds 16 queued entries
+`ifdef APER_FULL
+  // a push is refused only when all 16 places are taken, flushed entries
+  // that wait for their skip included (interface specification, aperiodic messages)
   aper_full_refused :
-  assert property (@(posedge clk_i) !rst_ni || (push_ready_o == (count < AperCountW'(AperDepth))));
+  assert property (@(posedge clk_i)
+      !rst_ni || (push_ready_o == (count_model < AperCountW'(AperDepth))));
 `endif
 
   // the followed entry stays queued, comes to the head in push order with

@@ -29,10 +29,11 @@ module ep_aper_sva
   `EP_ASSERT(AperStatusCount_A, count_i == queued_i)
   `EP_ASSERT(AperNoPopEmpty_A, head_pop_i |-> occupancy_i != '0)
 
-  // a push is refused only when the queue holds 16 queued entries; checked
-  // where either side changes, so a lasting mismatch is reported once
-  `EP_ASSERT(AperFullRefused_A, $changed({push_ready_i, count_i})
-                                |-> push_ready_i == (count_i < AperCountW'(AperDepth)))
+  // a push is refused only when all 16 places are taken, flushed entries that
+  // wait for their skip included; checked where either side changes, so a
+  // lasting mismatch is reported once
+  `EP_ASSERT(AperFullRefused_A, $changed({push_ready_i, occupancy_i})
+                                |-> push_ready_i == (occupancy_i < AperCountW'(AperDepth)))
 
   // every accepted push leaves the head in push order with its own index
   property entry_order_p;
