@@ -14,9 +14,9 @@ include dv/formal/formal.mk
 RTL_FILES := rtl/ep_bc.f
 SRAM_STUB := syn/sram_macro_stub.v
 
-.PHONY: ci lint lint-sim lint-synth elab test synth mutants clean
+.PHONY: ci lint lint-sim lint-synth elab test synth mutants mutants-ci clean
 
-ci: lint elab test
+ci: lint elab test formal mutants-ci
 
 # lint: both shipped builds, simulation and synthesis
 lint: lint-sim lint-synth
@@ -52,6 +52,11 @@ synth:
 # deliberate one-line faults, each on a copy, against the test named in its row
 mutants:
 	python3 dv/mutants/run.py --jobs $(NPROC)
+
+# the units whose every mutant is killed or waived; the README lists the others
+MUTANT_CI_UNITS := enc retry health host
+mutants-ci:
+	python3 dv/mutants/run.py --jobs $(NPROC) --units $(MUTANT_CI_UNITS)
 
 clean:
 	rm -rf build
