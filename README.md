@@ -115,7 +115,7 @@ against the Python reference model in `dv/tb`.
 | response time | within one clock | error 0 clocks in 91 responses swept clock by clock | `make test-corners` |
 | decoder word errors, 10,000 words, ±120 ns jitter | 0 | 0 | `make jitter` |
 | top-level and decoder tests | all pass | 80 passed, 1 known failure | `make test` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz | no negative slack | 28,517 cells (5,382 flops), met with 0.03 ns by the synthesis estimate | `make synth` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz | no negative slack | 29,270 cells (5,463 flops), area 969,842 µm² with the RAM macro, met with 0.08 ns by the synthesis estimate of the layout; synthesis spends spare time on area, and its estimate for a speed build is about 5.4 ns of slack | `make synth` |
 
 ## Known issues
 
