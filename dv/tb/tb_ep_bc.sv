@@ -6,11 +6,21 @@ module tb_ep_bc
   import ep_pkg::*;
 #(
     parameter int unsigned XcvrDelayPs = 50_000
+) (
+`ifdef VERILATOR
+    input logic clk
+`endif
 );
 
+  logic rst_n;
+
+`ifdef VERILATOR
+  // the bench drives clk from cocotb, because a clock made here would need
+  // timing support and runs several times slower
+  initial rst_n = 1'b0;
+`else
   // clock, the two halves sum to 15.625 ns at 1 ps precision
   logic clk;
-  logic rst_n;
 
   // reset falls 1 ps in, so that a two-state start still sees a reset edge
   initial begin
@@ -23,6 +33,7 @@ module tb_ep_bc
     #7.813 clk = 1'b1;
     #7.812 clk = 1'b0;
   end
+`endif
 
   // chip time base
   chip_time_t chip_time;
@@ -169,6 +180,32 @@ module tb_ep_bc
   // transceiver delay, transport so that every edge survives
   logic [1:0] resp_pins;
 
+`ifdef VERILATOR
+  // whole clocks of delay line instead, so an edge that comes less than the
+  // leftover 3.125 ns before a clock edge reaches the decoder one clock early
+  localparam int unsigned ClockPs = 15_625;
+  localparam int unsigned XcvrDelayClks = XcvrDelayPs / ClockPs;
+
+  logic [XcvrDelayClks-1:0][1:0] delayed_a;
+  logic [XcvrDelayClks-1:0][1:0] delayed_b;
+  logic [XcvrDelayClks-1:0][1:0] delayed_resp;
+
+  initial begin
+    delayed_a    = '0;
+    delayed_b    = '0;
+    delayed_resp = '0;
+  end
+
+  always @(posedge clk) begin
+    delayed_a    <= {delayed_a[XcvrDelayClks-2:0], line_a};
+    delayed_b    <= {delayed_b[XcvrDelayClks-2:0], line_b};
+    delayed_resp <= {delayed_resp[XcvrDelayClks-2:0], |rt_b, |rt_a};
+  end
+
+  assign {rx_p[0], rx_n[0]} = delayed_a[XcvrDelayClks-1];
+  assign {rx_p[1], rx_n[1]} = delayed_b[XcvrDelayClks-1];
+  assign resp_pins = delayed_resp[XcvrDelayClks-1];
+`else
   initial begin
     rx_p      = '0;
     rx_n      = '0;
@@ -187,6 +224,7 @@ module tb_ep_bc
 
   always @(rt_a) resp_pins[0] <= #(XcvrDelayPs * 1ps) |rt_a;
   always @(rt_b) resp_pins[1] <= #(XcvrDelayPs * 1ps) |rt_b;
+`endif
 
   // invariant 1 at the pins: a response is arriving once its first edge has
   // been at the pins for the decoder input latency of the interface
