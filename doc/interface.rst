@@ -94,7 +94,10 @@ transmitter is active and for 64 clocks after, which hides the echo of the
 block's own words. The decoder tolerates zero-crossing jitter of ±120 ns and
 rejects glitches shorter than 4 clocks. It confirms a sync when both halves
 have lasted at least 76 clocks. Each received word is tagged with ``S``,
-exact to one clock.
+exact to one clock. Both receive lines low for fewer than 16 clocks between
+two bus levels, as a slow transceiver shows at a zero crossing, do not make
+the line idle, and the crossing is then taken at the middle of that stretch,
+whose two ends must stay within the jitter limit of the nominal crossing.
 
 A received word is invalid if it has a Manchester error, a parity error or
 the wrong bit count. Words are contiguous when each sync begins where the

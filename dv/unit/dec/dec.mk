@@ -8,7 +8,7 @@ DEC_RUN = PYTHONPATH=$(CURDIR)/dv/unit/dec tools/cocotb-run.sh
 .PHONY: test-dec jitter
 
 test-dec:
-	$(DEC_RUN) $(DEC_BUILD)/unit tb_dec test_dec $(DEC_SEED) $(DEC_FILELIST)
+	$(DEC_RUN) $(DEC_BUILD)/unit tb_dec test_dec,test_dec_slow $(DEC_SEED) $(DEC_FILELIST)
 
 # the run draws its stimulus from its own fixed seed
 jitter:
