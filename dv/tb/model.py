@@ -252,6 +252,13 @@ class Attempt:
     late_end: int = None
     late_event: tuple = None
     extra_late: tuple = None
+    extra_hold: tuple = None
+
+    @property
+    def holds(self):
+        """Responses after this attempt's windows that can hold a later start."""
+        found = [] if self.late_onset is None else [(self.late_onset, self.late_end)]
+        return found + ([self.extra_hold] if self.extra_hold is not None else [])
 
 
 @dataclass
@@ -342,6 +349,7 @@ class Model:
         self.counters = {"completed": 0, "failed": 0, "skipped": 0, "late": 0, "overrun": 0}
         self.reference = None
         self.reference_slack = 0
+        self.holds = []
         self.d_always_reference = d_always_reference
 
     # helpers
@@ -538,11 +546,8 @@ class Model:
                     record.d = p + s.timeout
                     return record
             if one.outcome != OK:
-                if one.late_event is not None and self.receiver_answers(desc, sender, receiver_reply):
-                    mid = one.late_event[1] + WORD * desc.words + SYNC_TO_PARITY + receiver_reply.response_time
-                    status = build_response(first.rt, receiver_reply, bus, 0, []).words[0]
-                    record.extra_late = (status[1] | status[0] << 16, mid)
-                    one.late_end = max(one.late_end, mid - SYNC_HALF + WORD)
+                if one.late_event is not None and self.sender_status(desc, sender):
+                    self.late_sender(desc, record, one, sender, receiver_reply, bus)
                 record.outcome = one.outcome
                 if one.faulty and not desc.broadcast:
                     record.health.append((second.rt, False))
@@ -591,6 +596,41 @@ class Model:
         return record
 
     @staticmethod
+    def sender_status(desc, sender):
+        """The first word heard is a valid status from the transmitting RT."""
+        if sender is None or sender.junk or not sender.words:
+            return False
+        sync, status, corruption = sender.words[0]
+        return sync == 1 and corruption is None and status >> 11 == desc.second.rt
+
+    def late_sender(self, desc, record, window, sender, receiver_reply, bus):
+        """A transmitting RT's status past D is followed by the receiving RT's
+        window from its own P2. The start is held until that window's D, or
+        until the receiving RT's status heard in it has ended."""
+        s = self.settings
+        last_mid = window.late_event[1] + WORD * (len(sender.words) - 1)
+        p2 = last_mid + SYNC_TO_PARITY
+        d = p2 + s.timeout
+        if not self.receiver_answers(desc, sender, receiver_reply):
+            window.late_end = max(window.late_end, d)
+            return
+        detail, mid, end = self.receiver_status(desc, receiver_reply, bus, p2)
+        record.extra_late = (detail, mid)
+        if mid <= d:
+            window.late_end = max(window.late_end, end)
+            return
+        window.late_end = max(window.late_end, d)
+        record.extra_hold = (mid - SYNC_HALF, end)
+
+    @staticmethod
+    def receiver_status(desc, reply, bus, p2):
+        """The receiving RT's status after P2: its word and sync, S and end."""
+        response = build_response(desc.first.rt, reply, bus, 0, [], desc.first)
+        sync, word, _ = response.words[0]
+        mid = p2 + reply.response_time
+        return word | sync << 16, mid, mid - SYNC_HALF + response_clocks(response)
+
+    @staticmethod
     def receiver_answers(desc, sender, receiver_reply):
         """The receiving RT answers only after a whole, valid reply of the sender."""
         if desc.broadcast or receiver_reply is None or receiver_reply.unsolicited or sender is None:
@@ -617,16 +657,26 @@ class Model:
     # next start
 
     def next_start(self, earliest, hold=None):
-        """Start cycle and slack for a start allowed from `earliest` on, given a
-        possible response (onset, end) that holds it."""
+        """Start cycle and slack for a start allowed from `earliest` on. Every
+        response (onset, end) that the model carries, and `hold`, one more
+        response or a list of them, can hold it."""
+        extra = [hold] if isinstance(hold, tuple) else list(hold or [])
+        holds = [(onset, end) for onset, end in self.holds + extra if onset is not None]
         start = max(earliest, self.release())
         slack = 1 + self.reference_slack
-        if hold is not None and hold[0] is not None:
-            onset, end = hold
-            if onset <= start - INPUT_LATENCY and end > start:
-                start = end + self.settings.gap
-            elif onset < start and end > start:
-                slack = end + self.settings.gap - start + 1
+
+        # one hold can move the start into the next one
+        moved = True
+        while moved:
+            moved = False
+            for onset, end in holds:
+                if onset <= start - INPUT_LATENCY and end > start:
+                    start = end + self.settings.gap
+                    moved = True
+
+        for onset, end in holds:
+            if start - INPUT_LATENCY < onset < start and end > start:
+                slack = max(slack, end + self.settings.gap - start + 1)
         return start, slack
 
     # a whole message
@@ -738,6 +788,7 @@ class Model:
                 self.health_event(rt, bus, good, cause)
             self.widen(mark, cause - record.start)
             if record.outcome == OK or not policy.triggers(record.outcome) or number >= policy.retries:
+                self.holds += record.holds
                 if record.late_event is not None:
                     self.late_response(message, record, None, None, None)
                 mark = len(self.events)
@@ -748,8 +799,8 @@ class Model:
                      early=cause - record.start)
             number += 1
             bus = self.next_bus(desc, policy, bus, number)
-            hold = (record.late_onset, record.late_end) if record.late_onset is not None else None
-            candidate, _ = self.next_start(record.reference)
+            candidate, _ = self.next_start(record.reference, hold)
+            self.holds += record.holds
             start, slack = self.next_start(record.reference, hold)
             if record.late_event is not None:
                 self.late_response(message, record, candidate, bus, number)
@@ -760,13 +811,14 @@ class Model:
         detail, mid = record.late_event[:2]
         mask = record.late_event[2] if len(record.late_event) > 2 else 0xFFFFFFFF
         onset = record.late_onset
+        held = candidate is None or onset <= candidate - INPUT_LATENCY
         if record.extra_late is not None:
             extra_detail, extra_mid = record.extra_late
             self.log(REGS.EV_LATE_RESPONSE, message.index, record.bus, record.number, extra_detail, extra_mid,
-                     check_index=False, check_attempt=False, optional=candidate is not None)
+                     check_index=False, check_attempt=False, optional=not held)
         late = dict(check_index=False, check_attempt=False, detail_mask=mask)
         wrong = dict(check_bus=False, detail_mask=mask)
-        if candidate is None or onset <= candidate - INPUT_LATENCY:
+        if held:
             self.log(REGS.EV_LATE_RESPONSE, message.index, record.bus, record.number, detail, mid, **late)
         elif onset >= candidate:
             if bus != record.bus:

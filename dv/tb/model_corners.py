@@ -1,7 +1,6 @@
 from bus import SYNC_HALF, SYNC_TO_PARITY, WORD
-from model import OK, RT_RT, TX_FAULT, Attempt, Model, response_clocks
+from model import OK, RT_RT, TX_FAULT, Attempt, Model
 from regs import REGS
-from rt import build_response
 from scenario import Scenario
 
 
@@ -52,14 +51,11 @@ class CornerModel(Model):
             return
         last_mid = record.p + sender.reply.response_time + WORD * (len(sender.words) - 1)
         p2 = last_mid + SYNC_TO_PARITY
-        status = build_response(first.rt, receiver_reply, bus, 0, [], first)
-        mid = p2 + receiver_reply.response_time
-        end = mid - SYNC_HALF + response_clocks(status)
+        detail, mid, end = self.receiver_status(desc, receiver_reply, bus, p2)
         if mid <= p2 + self.settings.timeout:
             record.reference = end
             return
-        sync, word, _ = status.words[0]
-        record.late_event = (word | sync << 16, mid)
+        record.late_event = (detail, mid)
         record.late_onset = mid - SYNC_HALF
         record.late_end = end
 
