@@ -121,7 +121,6 @@ against the Python reference model in `dv/tb`.
 
 | Issue | Reason |
 | --- | --- |
-| `test_corners.rt_rt_sender_past_timeout_receiver_answers` fails on one of its four descriptors (late sender, alternate-bus retries) | the reference model times the third attempt from the last attempt's late response only, so it predicts a start inside a response that is still on the bus; the block holds the start, as the specification requires |
 | The fail-safe cannot trip through the ports | the `FAILSAFE` minimum (43,520 clocks) exceeds the longest legal transmission (42,240), so its test forces a lower value on an internal net |
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or armed ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
 | A push right after flushing a full aperiodic queue can get SLVERR while a message runs | flushed entries keep their queue places until their ends pass the retry engine |
