@@ -1,0 +1,390 @@
+Test plan
+=========
+
+Epernay-BC is verified at its ports. The cocotb tests in ``dv/tests`` drive
+the testbench top ``tb_ep_bc`` (one block) or ``tb_ep_bc4`` (four blocks on
+one chip time and one sync strobe), play the host on the AXI4-Lite port and
+the remote terminals on both buses, and compare everything the block does
+with the Python transaction model in ``dv/tb``. The three invariants of the
+requirements are checked in every test, by concurrent assertions at the pins
+of the testbench top and by the tests' own comparisons. The regression runs
+on the team's simulator. Line, branch and cover point coverage is measured by
+running the same tests under Verilator.
+
+Each row below names a feature or corner case of the requirements or of the
+interface specification, the test that exercises and checks it, and the cover
+point that shows the case was reached. A test is named as module and
+function. A cover point named ``c_...`` is a cover property, and a name such
+as ``attempt_cg.unicast`` is a coverpoint or cross of a covergroup, every bin
+of which must be reached. The cover points are in
+``dv/coverage/ep_bc_cover.sv``, which the coverage build binds into every
+``ep_bc``.
+
+Transfers and responses
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - every transfer type and broadcast form to good RTs, preferred bus A
+       and then B
+     - ``test_transfers.every_transfer_type_to_good_rts_on_both_buses``
+     - ``attempt_cg.unicast_type``, ``attempt_cg.silent_type``,
+       ``bus_cg.first_bus``
+   * - BC-RT of 1 to 32 words at their offsets on bus A
+     - ``test_bc_rt.bc_rt_every_length_scheduled_on_bus_a``
+     - ``attempt_cg.unicast_outcome``
+   * - every faulty reply (mute, busy, message error, trailing data, wrong
+       address, data sync, parity, Manchester, bit count, word count, late,
+       outside ``RESP_MIN`` and ``RESP_MAX``, wrong bus, broken sync) on both
+       buses
+     - ``test_transfers.faulty_rt_replies_on_both_buses``
+     - ``attempt_cg.unicast``, ``word_cg``
+   * - busy and message error on every transfer type, alone and followed by
+       data, under retrying and non-retrying policies
+     - ``test_corners.busy_and_message_error_on_every_transfer_type``
+     - ``attempt_cg.unicast``, ``attempt_cg.broadcast_rt_rt``
+   * - a word in the silent window of a broadcast
+     - none yet
+     - ``attempt_cg.broadcast_silent``, ``attempt_cg.silent_outcome``
+   * - mode codes 2 and 18 complete with a retained message error or busy
+     - ``test_corners.mode_codes_2_and_18_complete_with_retained_errors``
+     - ``c_retained_status_mode``
+   * - a response on the wrong bus
+     - ``test_corners.wrong_bus_responses_during_retries``
+     - ``event_cg.code.wrong_bus``
+   * - response time swept clock by clock across ``RESP_MIN``, ``RESP_MAX``
+       and ``D``
+     - ``test_corners.response_time_swept_clock_by_clock``
+     - ``c_status_on_deadline``, ``c_status_after_deadline``
+   * - RT-RT whose transmitting RT is silent while the receiving RT answers
+     - ``test_transfers.rt_rt_silent_sender_receiver_answers``
+     - ``event_cg.code.unexpected``
+   * - RT-RT whose transmitting RT answers outside its window or past ``D``
+     - ``test_corners.rt_rt_sender_outside_window_receiver_answers``,
+       ``test_corners.rt_rt_sender_past_timeout_receiver_answers``
+     - ``event_cg.code.late_response``
+   * - invalid descriptors end with no bus activity
+     - ``test_transfers.descriptor_errors_end_without_bus_activity``
+     - ``end_cg.scheduled.desc_error``, ``end_cg.aperiodic.desc_error``,
+       ``end_cg.attempts.none``
+   * - ping-pong buffers and tagged receive buffers
+     - ``test_transfers.ping_pong_and_tagged_buffers``
+     - ``end_cg.ping_pong``, ``c_tagged_receive``
+   * - replies with ±120 ns zero-crossing jitter, and glitches of 1 to 3
+       clocks
+     - ``test_transfers.jittered_replies_and_short_glitches``
+     - ``word_cg.parity``
+   * - transmitter fail-safe trip, and the longest BC-RT under the minimum
+       ``FAILSAFE``
+     - ``test_corners.failsafe_trip_on_a_long_bc_rt``,
+       ``test_corners.failsafe_minimum_lets_the_longest_bc_rt_through``
+     - ``attempt_cg.transmitter_fault``, ``event_cg.code.failsafe_trip``
+
+The descriptor error test queues scheduled entries only. An aperiodic entry
+with an invalid descriptor is reached in ``test_host``, which does not check
+it. The fail-safe cannot trip from a fault-free sequencer, because 33 words last
+42,240 clocks and ``FAILSAFE`` is at least 43,520. The trip test therefore
+forces a shorter fail-safe into the timing configuration.
+
+Retry and bus choice
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - a retry on the alternate bus starts within one clock of ``D + GAP``
+     - ``test_retry.alternate_bus_retry_starts_at_timeout_plus_gap``
+     - ``bus_cg.retry_bus``, ``bus_cg.retry_switch``
+   * - each trigger set and clear, both orders, forced bus and eight attempts
+     - ``test_retry.retry_policies_orders_and_triggers``
+     - ``bus_cg.retry_order``, ``bus_cg.retry_cause``,
+       ``bus_cg.forced_retry``, ``end_cg.attempts``
+   * - a status sync one clock before, on and one clock after ``D``
+     - ``test_retry.status_sync_on_the_timeout_cycle``
+     - ``c_status_on_deadline``, ``c_status_after_deadline``
+   * - noise with no sync on the failed bus across the retry start
+     - ``test_retry.noise_on_failed_bus_leaves_retry_at_timeout_plus_gap``
+     - ``c_noise_releases_hold``
+   * - late response onsets swept around the retry start
+     - ``test_retry.late_response_onsets_swept_around_retry_start``
+     - ``event_cg.code.late_response``, ``event_cg.code.attempt_failed``
+
+Bus health
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - demotion after ``DEMOTE_N`` faults, restoration after ``RESTORE_M``
+       good transfers, RT-RT avoiding a bus demoted for either RT, host
+       restore
+     - ``test_health.demotion_and_restoration_with_hysteresis``
+     - ``event_cg.code.demoted``, ``event_cg.code.restored``,
+       ``bus_cg.first_bus_choice``, ``c_host_restore``
+   * - back-to-back messages to one RT crossing ``DEMOTE_N``
+     - ``test_health.demote_n_crossing_back_to_back``
+     - ``bus_cg.first_bus_choice``
+   * - ``DEMOTE_N`` lowered below a live consecutive count
+     - ``test_health.threshold_lowered_below_live_count``
+     - ``event_cg.code.demoted``
+   * - snapshots racing updates of the same entry
+     - ``test_health.snapshots_racing_updates``
+     - ``c_snapshot_meets_update``
+
+Frame scheduler
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - scheduled starts within one clock of ``T0 + offset`` over random
+       schedules, offset 0 included, with ``MINOR_COUNT`` not a power of two
+     - ``test_sched.scheduled_starts_on_time_over_random_schedules``
+     - ``c_offset_zero_start``, ``c_next_frame_entry``
+   * - a sync strobe mid-message, with skips, overrun and late starts
+     - ``test_sched.sync_strobe_mid_message``
+     - ``c_tick_mid_message``, ``c_tick_while_transmitting``,
+       ``event_cg.code.frame_overrun``, ``event_cg.code.late_start``,
+       ``end_cg.scheduled.skipped``
+   * - the tick swept across the hold and the start cycle, so that a
+       withdrawal meets a start
+     - ``test_sched.tick_swept_across_hold_and_start``
+     - ``c_withdraw_meets_start``
+   * - ``ENABLE`` cleared across the hold and the start cycle
+     - ``test_sched.enable_clear_swept_across_hold_and_start``
+     - ``c_enable_clear_skips``
+   * - entries out of order and at equal offsets
+     - ``test_sched.out_of_order_and_equal_offsets``
+     - ``event_cg.code.out_of_order``
+   * - frame 0 begins at the first tick at or after ``START_TIME``
+     - ``test_sched.start_time_picks_the_first_frame``
+     - ``c_frames_begin``
+   * - timing and policy registers changed after capture
+     - ``test_sched.registers_changed_after_capture``
+     - ``c_settings_change_while_running``
+   * - ``MINOR_PERIOD`` near 2^24 with a fit sum that a 24-bit adder would
+       wrap
+     - ``test_sched.large_minor_period_with_a_start_near_the_frame_end``
+     - ``c_frame_time_upper_half``
+   * - the design review's example schedule laid out in the message RAM
+     - ``test_example.example_schedule_of_the_design_review``
+     - ``end_cg.ping_pong.receive_flip``
+   * - four blocks keep their frames aligned, one of them re-enabled
+     - ``test_four.four_instances_stay_aligned``
+     - none, because alignment is between blocks and the test compares
+       their ticks
+
+Aperiodic messages
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - every transfer type fitted with no clock to spare before a fixed
+       start, and one clock too long
+     - ``test_aperiodic.every_transfer_type_fitted_exactly_before_a_fixed_start``
+     - ``c_aperiodic_in_frame``, ``end_cg.aperiodic.ok``
+   * - the fit boundary swept, a large ``GAP``, and a policy raised after
+       capture
+     - ``test_aperiodic.fit_boundary_swept``,
+       ``test_aperiodic.large_gap_fitted_exactly``,
+       ``test_aperiodic.policy_raised_after_the_head_is_captured``
+     - ``c_aperiodic_in_frame``, ``end_cg.aperiodic.failed``
+   * - ``FLUSH`` ends the queued entries as skipped
+     - ``test_aperiodic.flush_ends_every_queued_entry``
+     - ``end_cg.aperiodic.skipped``
+   * - a push to a full queue is refused
+     - ``test_aperiodic.push_to_a_full_queue_is_refused``
+     - ``c_aperiodic_queue_full``
+   * - queued messages run as soon as they can while frames are stopped
+     - ``test_aperiodic.unscheduled_operation``
+     - ``c_aperiodic_frames_stopped``
+   * - a hold withdraws an armed aperiodic message back to the head
+     - ``test_aperiodic.hold_withdraws_an_armed_aperiodic_message``
+     - ``c_withdraw_to_queue``
+   * - a head that can never fit, and one that fits no gap
+     - ``test_aperiodic.oversized_head_ahead_of_a_normal_entry``,
+       ``test_aperiodic.head_that_fits_no_gap_times_out``
+     - ``end_cg.aperiodic.never_fits``, ``end_cg.aperiodic.fit_timeout``
+
+Host access and message RAM
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - register reset values, masks, clamps and access types
+     - ``test_host.register_reset_values_and_access``
+     - ``c_write_refused``
+   * - refused accesses change nothing, ``ENABLE`` during the health clear
+       included
+     - ``test_host.refused_accesses_change_nothing``
+     - ``c_read_refused``, ``c_enable_refused``
+   * - a write and a read of one address presented in the same cycle
+     - ``test_host.axi_read_and_write_in_one_cycle``
+     - ``c_write_and_read_together``
+   * - a commit racing the capture of the same descriptor at every relative
+       cycle
+     - ``test_host.commit_racing_a_scheduled_capture_at_every_relative_cycle``
+     - ``c_commit_meets_capture``
+   * - a commit and an ``APER_PUSH`` of one descriptor
+     - ``test_host.commit_and_push_of_one_descriptor``
+     - ``c_commit_while_queued``
+   * - the host rewriting an active descriptor
+     - ``test_host.host_rewrites_an_active_descriptor``
+     - ``c_host_writes_running_descriptor``
+   * - ping-pong receive and transmit, once and twice per frame, and the
+       swap toggle flipped at random times
+     - ``test_host.ping_pong_receive_once_and_twice_per_frame``,
+       ``test_host.ping_pong_transmit_once_and_twice_per_frame``,
+       ``test_host.swap_toggle_flipped_while_scheduled_and_queued``
+     - ``end_cg.ping_pong``
+   * - a full event log, with failures and late starts counted while their
+       entries are dropped
+     - ``test_host.event_log_fills_and_overflows``
+     - ``c_log_full``
+   * - ``LOG_RD_INDEX`` written as an entry is appended to a full ring
+     - ``test_host.log_read_index_written_as_an_entry_is_appended``
+     - ``c_read_index_meets_full_ring``
+   * - random schedules, behaviours, policies and timing with host
+       backpressure
+     - ``test_random.random_schedules_with_host_backpressure``
+     - ``end_cg.scheduled``, ``event_cg.code.end_failed``,
+       ``event_cg.code.end_completed``, ``event_cg.code.end_skipped``
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - reset while a message is on the pins and a write response is pending
+     - ``test_reset.reset_in_mid_traffic``,
+       ``test_resets.reset_mid_word_on_bus_a``,
+       ``test_resets.reset_mid_word_on_bus_b``,
+       ``test_resets.reset_between_retry_attempts``
+     - ``c_reset_while_transmitting``
+   * - reset during an AXI read, an AXI write and a descriptor commit
+     - ``test_resets.reset_during_axi_read``,
+       ``test_resets.reset_during_axi_write``,
+       ``test_resets.reset_during_descriptor_commit``
+     - ``c_reset_with_response_pending``, ``c_reset_during_commit``
+   * - an access in the first cycle after reset, and a second reset during
+       the health clear
+     - ``test_reset.access_in_first_cycle_after_reset``,
+       ``test_resets.reset_during_post_reset_clear``
+     - ``c_access_after_reset``, ``c_enable_refused``
+
+Invariants and targets
+----------------------
+
+The block never transmits on both buses at once or while a response is
+arriving. The testbench top asserts both at the pins in every test and counts
+violations for the tests to read. Every scheduled message ends exactly once
+within its retry bound, which the schedule tests check against the end counts
+of the result rows and the log. No start is late without a ``LATE_START``
+record or, with a full log, the ``CNT_LATE`` count (``event_cg.code.late_start``).
+The start time, response time and retry targets are measured by the tests named
+above. The decoder's target of no word error in 10,000 words with ±120 ns
+jitter is measured by the decoder's own testbench in ``dv/unit/dec``.
+
+Coverage
+--------
+
+The ``coverage`` target of ``dv/coverage.mk`` (``make -f dv/coverage.mk
+coverage``) builds ``tb_ep_bc`` and ``tb_ep_bc4`` under Verilator with line,
+branch and user coverage and assertions on, runs every test module listed by
+the top-level test makefiles, one per core, with the regression's seed, and
+merges the coverage data. It counts the line and
+branch points of the files under ``rtl/`` only, after the exclusions of
+``dv/coverage/exclusions.txt``, each of which gives its reason. The target
+fails when a test fails, when fewer than 90 % of the points are reached, when
+an exclusion matches no point, or when a cover point is never reached and is
+not listed below. The cover properties that the designers placed in the RTL units
+are counted and listed but do not fail the target. It writes
+``build/cov/summary.txt``, with the figures per file and every point not
+reached, and annotated sources in ``build/cov/annotated``.
+
+The last run, on seed 1, gave these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measure
+     - Result
+   * - line and branch points of ``rtl/``, after 11 exclusions
+     - 1,199 of 1,237 (96.9 %)
+   * - cover points of the test plan
+     - 137 of 143, the other 6 listed below
+   * - cover properties of the RTL units
+     - 65 of 81
+   * - test modules run
+     - 12 of 13, all passed
+   * - wall time on 8 cores
+     - 13 minutes
+
+``test_four`` did not run, so the target failed. Its testbench top
+``tb_ep_bc4`` and the lanes in it still make the clock and the transceiver
+delay with delay statements, which Verilator builds only with timing
+support, and they will run once they take the clock and the delay line the
+way ``tb_ep_bc`` does. The 38 points not reached are in the decoder (9), the
+bus-health table (5), the retry engine (8), the frame scheduler (10) and the
+message sequencer (6). ``build/cov/summary.txt`` lists each of them.
+
+Under Verilator the testbench top takes its clock from cocotb, and the 50 ns
+transceiver delay becomes a delay line of three clocks. An edge that reaches
+a line less than 3.125 ns before a clock edge is therefore seen by the
+decoder one clock earlier than on the team's simulator. The bench's writes
+wait for the read-write phase (``COCOTB_TRUST_INERTIAL_WRITES=0``), so that a
+write made on a clock edge is first seen at the next edge on both simulators.
+
+Cover points not yet reached
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Reason
+   * - ``attempt_cg.broadcast_silent.bc_rt_x_format``,
+       ``attempt_cg.broadcast_silent.mode_x_format``,
+       ``attempt_cg.broadcast_silent.mode_rx_x_format``,
+       ``attempt_cg.silent_outcome.format``
+     - no test puts a word into the silent window of a broadcast BC-RT or
+       broadcast mode code
+   * - ``attempt_cg.broadcast_rt_rt.no_response``
+     - no test gives a broadcast RT-RT a transmitting RT that stays silent
+   * - ``attempt_cg.unicast.mode_rx_x_no_response``
+     - the faulty-reply tests send mode codes with RT data only, so no RT
+       stays silent after a mode code with BC data

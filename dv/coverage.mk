@@ -1,0 +1,29 @@
+# line, branch and cover point coverage of the top-level tests under Verilator,
+# included from the repository root or run alone with make -f dv/coverage.mk
+
+COV_BUILD := build/cov
+COV_JOBS ?= $(shell nproc)
+COV_SEED ?= $(if $(SEED),$(SEED),1)
+COV_GOAL := 90
+COV_TEST_MAKEFILES := dv/top.mk dv/sched.mk dv/corners.mk
+
+.PHONY: coverage coverage-modules
+
+# every module runs and the report is written, then any failure fails the target
+coverage:
+	@mkdir -p $(COV_BUILD)
+	@$(MAKE) --no-print-directory -s $(addprefix -f ,$(COV_TEST_MAKEFILES)) -f dv/coverage.mk \
+	  coverage-modules > $(COV_BUILD)/modules.txt
+	@status=0; \
+	python3 dv/coverage/run.py --build $(COV_BUILD) --modules $(COV_BUILD)/modules.txt \
+	  --jobs $(COV_JOBS) --seed $(COV_SEED) || status=1; \
+	python3 dv/coverage/report.py --build $(COV_BUILD) --modules $(COV_BUILD)/modules.txt \
+	  --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst --goal $(COV_GOAL) || status=1; \
+	exit $$status
+
+# one line per test module: module, testbench top and file list, from the test makefiles
+coverage-modules:
+	@$(foreach module,$(TOP_MODULES),echo "test_$(module) $(TOP_LEVEL) $(TOP_FILELIST)";)
+	@$(foreach module,$(SCHED_MODULES),echo "test_$(module) $(call SCHED_TOP,$(module)) \
+	  $(call SCHED_FILELIST,$(module))";)
+	@$(foreach module,$(CORNERS_MODULES),echo "test_$(module) $(CORNERS_TOP) $(CORNERS_FILELIST)";)

@@ -1,0 +1,244 @@
+#!/usr/bin/env python3
+"""Merge the coverage of every test module, measure line and branch coverage
+of rtl/ after the listed exclusions, and check the test plan's cover points."""
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COVER_SOURCE = "dv/coverage/ep_bc_cover.sv"
+CODE_TYPES = ("line", "branch")
+PLAN_TOKEN = re.compile(r"``(c_\w+|\w+_cg(?:\.[\w\[\]\.]+)?)``")
+WAIVER_HEADING = "Cover points not yet reached"
+
+
+def relative(path):
+    resolved = Path(path).resolve()
+    try:
+        return str(resolved.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def read_points(path):
+    points = []
+    for line in Path(path).read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, count = line[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+        fields["count"] = int(count)
+        fields["f"] = relative(fields.get("f", ""))
+        points.append(fields)
+    return points
+
+
+class Sources:
+    def __init__(self):
+        self.files = {}
+
+    def line(self, path, number):
+        if path not in self.files:
+            try:
+                self.files[path] = (ROOT / path).read_text(errors="replace").splitlines()
+            except OSError:
+                self.files[path] = []
+        lines = self.files[path]
+        return lines[number - 1] if 0 < number <= len(lines) else ""
+
+
+def read_exclusions(path):
+    """'file | text on the line | points | reason' per line, where points is
+    'all' or the kinds of point to leave out (if, else, case, cond_then, ...)."""
+    entries = []
+    problems = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split("|", 3)]
+        if len(parts) != 4 or not all(parts):
+            problems.append(f"{path}:{number}: expected 'file | text | points | reason'")
+            continue
+        kinds = None if parts[2] == "all" else {kind.strip() for kind in parts[2].split(",")}
+        entries.append({"file": parts[0], "text": parts[1], "kinds": kinds, "reason": parts[3],
+                        "where": f"{path}:{number}", "matched": 0, "hit": 0})
+    return entries, problems
+
+
+def read_plan(path):
+    """Cover point names the plan uses, and those that the rows of its table
+    of points not yet reached mark, each with the reason in its second cell."""
+    text = Path(path).read_text()
+    lines = text.splitlines()
+    named = set(PLAN_TOKEN.findall(text))
+    section = []
+    inside = False
+    for k, line in enumerate(lines):
+        if k + 1 < len(lines) and re.fullmatch(r"([=\-~^])\1{3,}", lines[k + 1].strip()):
+            inside = line.strip() == WAIVER_HEADING
+        elif inside:
+            section.append(line)
+    rows = []
+    for line in section:
+        if re.match(r"\s*\* - ", line):
+            rows.append([line.split("- ", 1)[1]])
+        elif rows and re.match(r"\s+- ", line):
+            rows[-1].append(line.split("- ", 1)[1])
+        elif rows and line.strip():
+            rows[-1][-1] += " " + line.strip()
+    waived = {}
+    problems = []
+    for row in rows:
+        tokens = PLAN_TOKEN.findall(row[0])
+        reason = row[1].strip() if len(row) > 1 else ""
+        for token in tokens:
+            if len(reason.split()) < 3:
+                problems.append(f"{path}: {token} is marked not yet reached without a reason")
+            waived[token] = reason
+    return named, waived, problems
+
+
+def matches(token, name):
+    return name == token or name.startswith(token + ".")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--modules", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--goal", type=float, default=90.0)
+    args = parser.parse_args()
+    build = Path(args.build).resolve()
+    failures = []
+
+    # merge
+    modules = [line.split()[0] for line in Path(args.modules).read_text().splitlines() if line.split()]
+    inputs = []
+    for module in modules:
+        data = build / "run" / module / "coverage.dat"
+        if data.exists():
+            inputs.append(str(data))
+        else:
+            failures.append(f"{module} left no coverage data")
+    if not inputs:
+        print("FAIL: no coverage data")
+        return 1
+    merged = build / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs, check=True,
+                   stdout=subprocess.DEVNULL)
+    annotated = build / "annotated"
+    subprocess.run(["verilator_coverage", "--annotate", str(annotated), str(merged)], check=True,
+                   stdout=subprocess.DEVNULL)
+    points = read_points(merged)
+    sources = Sources()
+
+    # rtl line and branch points, summed over instances and testbenches
+    code = defaultdict(int)
+    for point in points:
+        if point.get("t") in CODE_TYPES and point["f"].startswith("rtl/"):
+            code[(point["f"], int(point["l"]), point.get("n", ""), point["t"], point.get("o", ""))] += point["count"]
+
+    exclusions, problems = read_exclusions(args.exclusions)
+    failures += problems
+    excluded = {}
+    for key, count in code.items():
+        text = sources.line(key[0], key[1])
+        for entry in exclusions:
+            if entry["file"] == key[0] and entry["text"] in text and (entry["kinds"] is None or key[4] in entry["kinds"]):
+                entry["matched"] += 1
+                entry["hit"] += count > 0
+                excluded[key] = entry
+                break
+    for entry in exclusions:
+        if not entry["matched"]:
+            failures.append(f"{entry['where']}: exclusion matches no point ({entry['file']}: {entry['text']})")
+
+    counted = {key: count for key, count in code.items() if key not in excluded}
+    total = len(counted)
+    hit = sum(1 for count in counted.values() if count > 0)
+    percent = 100.0 * hit / total if total else 0.0
+    if percent < args.goal:
+        failures.append(f"line and branch coverage {percent:.1f}% is below {args.goal:.0f}%")
+
+    # cover points of the testbench
+    cover = defaultdict(int)
+    for point in points:
+        if point["f"] != COVER_SOURCE:
+            continue
+        if point.get("t") == "user":
+            cover[point.get("o", "")] += point["count"]
+        elif point.get("t") == "covergroup":
+            cover[point.get("h", "")] += point["count"]
+    design_cover = defaultdict(int)
+    for point in points:
+        if point.get("t") == "user" and point["f"].startswith("rtl/"):
+            design_cover[(point["f"], point.get("o", ""))] += point["count"]
+
+    named, waived, problems = read_plan(args.plan)
+    failures += problems
+    for token in sorted(named):
+        if not any(matches(token, name) for name in cover):
+            failures.append(f"the test plan names {token}, which is no cover point")
+    unplanned = [name for name in cover if not any(matches(token, name) for token in named)]
+    for name in sorted(unplanned):
+        failures.append(f"cover point {name} is not in the test plan")
+    missed = [name for name, count in cover.items() if count == 0]
+    missed_waived = [name for name in missed if any(matches(token, name) for token in waived)]
+    missed_open = [name for name in missed if name not in missed_waived]
+    for name in sorted(missed_open):
+        failures.append(f"cover point {name} was never reached")
+    for token in sorted(waived):
+        if not any(matches(token, name) for name in missed):
+            failures.append(f"the test plan marks {token} as not yet reached, but it was reached")
+
+    # summary
+    lines = [f"line and branch coverage: {percent:.1f}% of {total} points ({hit} hit)",
+             f"cover points: {len(cover) - len(missed)} of {len(cover)} hit, "
+             f"{len(missed_waived)} marked not yet reached in the test plan",
+             f"design cover properties: {sum(1 for c in design_cover.values() if c)} of {len(design_cover)} hit",
+             "", "per file (hit / points after exclusions, excluded):"]
+    per_file = defaultdict(lambda: [0, 0, 0])
+    for key, count in code.items():
+        if key in excluded:
+            per_file[key[0]][2] += 1
+        else:
+            per_file[key[0]][1] += 1
+            per_file[key[0]][0] += count > 0
+    for path, (file_hit, file_total, file_excluded) in sorted(per_file.items()):
+        share = 100.0 * file_hit / file_total if file_total else 100.0
+        lines.append(f"  {path:34s} {file_hit:5d} / {file_total:5d}  {share:5.1f}%  excluded {file_excluded}")
+    lines += ["", "points never reached:"]
+    for key in sorted(k for k, count in counted.items() if count == 0):
+        lines.append(f"  {key[0]}:{key[1]}: {key[3]} {key[4]}: {sources.line(key[0], key[1]).strip()}")
+    lines += ["", "exclusions:"]
+    for entry in exclusions:
+        lines.append(f"  {entry['file']}: '{entry['text']}': {entry['matched']} points, {entry['hit']} of them hit"
+                     f" ({entry['reason']})")
+    lines += ["", "cover points:"]
+    for name, count in sorted(cover.items()):
+        state = "not yet reached (test plan)" if name in missed_waived else ("NEVER REACHED" if count == 0 else count)
+        lines.append(f"  {name}: {state}")
+    lines += ["", "design cover properties never reached:"]
+    for (path, name), count in sorted(design_cover.items()):
+        if count == 0:
+            lines.append(f"  {path}: {name}")
+    if failures:
+        lines += ["", "failures:"] + [f"  {failure}" for failure in failures]
+    (build / "summary.txt").write_text("\n".join(lines) + "\n")
+
+    print(lines[0])
+    print(lines[1])
+    print(lines[2])
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    print(f"summary in {relative(build / 'summary.txt')}, annotated sources in {relative(annotated)}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Top-level test modules under Verilator with coverage, for make coverage."""
+import argparse
+import json
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COVER_SOURCE = ROOT / "dv/coverage/ep_bc_cover.sv"
+CONTROL_FILE = ROOT / "dv/coverage/verilator.vlt"
+TEST_PATHS = [ROOT / "dv/tb", ROOT / "dv/tests", ROOT / "dv/unit"]
+MODULE_TIMEOUT_S = 1800
+
+BUILD_ARGS = [
+    "--coverage-line", "--coverage-user", "--assert",
+    "--timescale", "1ns/1ps",
+    "--x-assign", "unique", "--x-initial", "unique",
+    # the rtl is linted by its own target; here warnings are reported, not fatal
+    "-Wno-fatal",
+]
+
+
+def read_modules(path):
+    """Lines of 'test_module toplevel filelist'."""
+    modules = []
+    for line in Path(path).read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 3:
+            modules.append(tuple(fields))
+    if not modules:
+        raise SystemExit(f"no test modules listed in {path}")
+    return modules
+
+
+def flatten(filelist, relative_to=None):
+    """Verilator arguments for a file list as the team's simulator reads it:
+    paths relative to the list (-F) or to the working folder (-f), and
+    '-I dir' with a space, which Verilator would take for a source file."""
+    filelist = Path(filelist)
+    base = relative_to or filelist.parent
+    words = []
+    for line in filelist.read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0]
+        words += line.split()
+    args = []
+    k = 0
+    while k < len(words):
+        word = words[k]
+        if word in ("-F", "-f", "-I", "-y", "-v") and k + 1 < len(words):
+            value = words[k + 1]
+            k += 2
+        else:
+            value = None
+            k += 1
+        if word == "-F":
+            args += flatten(base / value)
+        elif word == "-f":
+            args += flatten(ROOT / value, ROOT)
+        elif word == "-I":
+            args.append(f"-I{(base / value).resolve()}")
+        elif word.startswith("-I"):
+            args.append(f"-I{(base / word[2:]).resolve()}")
+        elif word.startswith("+incdir+"):
+            args += [f"-I{(base / d).resolve()}" for d in word[len("+incdir+"):].split("+") if d]
+        elif word in ("-y", "-v"):
+            args += [word, str((base / value).resolve())]
+        elif word.startswith(("-", "+")):
+            args.append(word)
+        else:
+            args.append(str((base / word).resolve()))
+    return args
+
+
+def build(toplevel, filelist, build_dir):
+    from cocotb_tools.runner import get_runner
+
+    runner = get_runner("verilator")
+    log = build_dir.parent / f"build_{toplevel}.log"
+    runner.build(hdl_toplevel=toplevel, build_dir=build_dir, sources=[CONTROL_FILE, COVER_SOURCE],
+                 build_args=flatten(ROOT / filelist) + BUILD_ARGS, log_file=log)
+
+
+def run_one(toplevel, module, build_dir, run_dir, seed):
+    """One test module in this process; results.xml, sim.log and coverage.dat land in run_dir."""
+    from cocotb_tools.runner import get_runner
+
+    runner = get_runner("verilator")
+    run_dir.mkdir(parents=True, exist_ok=True)
+    plusargs = [
+        f"+verilator+coverage+file+{run_dir / 'coverage.dat'}",
+        f"+verilator+seed+{seed}",
+        "+verilator+rand+reset+2",
+        # an assertion error is counted and ends the run non-zero, after the remaining tests
+        "+verilator+error+limit+1000",
+    ]
+    try:
+        runner.test(test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
+                    build_dir=build_dir, test_dir=run_dir, results_xml=str(run_dir / "results.xml"),
+                    seed=seed, plusargs=plusargs, log_file=run_dir / "sim.log",
+                    extra_env={"COCOTB_TRUST_INERTIAL_WRITES": "0"})
+    except RuntimeError:
+        return 1
+    return 0
+
+
+def spawn(module, toplevel, build_dir, run_dir, seed):
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join([str(p) for p in TEST_PATHS] + [env.get("PYTHONPATH", "")]).rstrip(os.pathsep)
+    run_dir.mkdir(parents=True, exist_ok=True)
+    for stale in ("results.xml", "coverage.dat", "sim.log"):
+        (run_dir / stale).unlink(missing_ok=True)
+    begin = time.monotonic()
+    command = [sys.executable, __file__, "one", module, toplevel, str(build_dir), str(run_dir), str(seed)]
+    with open(run_dir / "runner.log", "w") as out:
+        process = subprocess.Popen(command, env=env, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=MODULE_TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = "timeout"
+    return module, status, time.monotonic() - begin
+
+
+def check(module, status, run_dir):
+    """dv/check_results.py on the module's results, as for the team's simulator."""
+    sim_status = 1 if status else 0
+    result = subprocess.run([sys.executable, str(ROOT / "dv/check_results.py"), str(run_dir / "results.xml"),
+                             str(run_dir / "sim.log"), str(sim_status)], capture_output=True, text=True)
+    lines = [line for line in result.stdout.splitlines() if line.strip()]
+    if status == "timeout":
+        lines.insert(0, f"FAIL: stopped after {MODULE_TIMEOUT_S} s")
+    return result.returncode == 0 and status != "timeout", lines
+
+
+def main_all(args):
+    build_root = Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
+    modules = read_modules(args.modules)
+    shutil.rmtree(build_root / "run", ignore_errors=True)
+
+    # builds, one per testbench top
+    tops = sorted({(top, filelist) for _, top, filelist in modules})
+    print(f"coverage: building {', '.join(top for top, _ in tops)}", flush=True)
+    with ThreadPoolExecutor(max_workers=len(tops)) as pool:
+        jobs = {top: pool.submit(build, top, filelist, build_root / top) for top, filelist in tops}
+    broken = set()
+    for top, job in jobs.items():
+        try:
+            job.result()
+        except Exception as error:
+            print(f"FAIL: build of {top}: {error}; see {build_root / f'build_{top}.log'}")
+            broken.add(top)
+
+    # longest modules first, from the durations of the last run
+    durations_file = build_root / "durations.json"
+    durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
+    runnable = [m for m in modules if m[1] not in broken]
+    runnable.sort(key=lambda m: -durations.get(m[0], 1e9))
+    print(f"coverage: running {len(runnable)} test modules on {args.jobs} jobs", flush=True)
+    results = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(spawn, module, top, build_root / top, build_root / "run" / module, args.seed)
+                   for module, top, _ in runnable]
+        for future in futures:
+            module, status, seconds = future.result()
+            results[module] = (status, seconds)
+            durations[module] = round(seconds, 1)
+    durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
+
+    failed = [f"{m[0]} (testbench {m[1]} did not build)" for m in modules if m[1] in broken]
+    for module, top, _ in modules:
+        if module not in results:
+            print(f"{module}: FAIL, not run because {top} did not build")
+            continue
+        status, seconds = results[module]
+        ok, lines = check(module, status, build_root / "run" / module)
+        print(f"{module}: {'pass' if ok else 'FAIL'} in {seconds:.0f} s")
+        for line in lines:
+            if not ok or line.startswith("known failure"):
+                print(f"  {line}")
+        if not ok:
+            failed.append(module)
+    (build_root / "failed.txt").write_text("".join(f"{name}\n" for name in failed))
+    return 1 if failed else 0
+
+
+def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "one":
+        module, toplevel, build_dir, run_dir, seed = sys.argv[2:7]
+        return run_one(toplevel, module, Path(build_dir), Path(run_dir), int(seed))
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--modules", required=True, help="file of 'test_module toplevel filelist' lines")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--seed", type=int, default=1)
+    return main_all(parser.parse_args())
+
+
+if __name__ == "__main__":
+    sys.exit(main())
