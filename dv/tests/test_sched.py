@@ -3,9 +3,9 @@ from dataclasses import replace
 import cocotb
 
 from frames import (begin_ticks, check_run, finish, good_rts, inject_status, next_scenario, open_scenario, plain,
-                    random_descriptor, rng_for, run_frames, span, start_deviations)
+                    predict, random_descriptor, rng_for, run_frames, span, start_deviations, verify)
 from model import SKIPPED, Policy, decode_result
-from monitors import read_counters
+from monitors import read_counters, schedule_entries
 from regs import REGS
 from rt import Behaviour, Reply
 from transfers import make_descriptor
@@ -375,3 +375,75 @@ async def large_minor_period_with_a_start_near_the_frame_end(dut):
     scenario.checker.expect(runs and runs[0].attempts and runs[0].attempts[0].start >= scenario.ticks[1],
                             "the model must place the aperiodic message in the second frame")
     scenario.checker.check()
+
+
+@cocotb.test()
+async def enable_clear_drops_the_entry_captured_ahead(dut):
+    """ENABLE cleared while the last message of a frame runs and the next frame's first entry is already
+    captured ahead, then set again with START_TIME after that entry's row was rewritten: the captured entry
+    never ends, and in the new frames every entry starts once at T0 + offset from a fresh capture."""
+    rng = rng_for(9)
+    period = 20_000
+    bench, scenario = await open_scenario(dut, "enable_clear_drops_the_entry_captured_ahead", minor_period=period,
+                                          minor_count=2, gap=200, timeout=900)
+    good_rts(scenario, rng)
+    scenario.add(1, plain(scenario, 3, 2))
+    scenario.add(2, plain(scenario, 4, 1, bus=1))
+    scenario.add(3, plain(scenario, 5, 1))
+    scenario.add(4, plain(scenario, 6, 4, bus=1))
+    rewritten = scenario.add(5, plain(scenario, 7, 3, bus=1))
+    last_offset = 8000
+    for minor, index, offset in ((0, 1, 0), (0, 2, 9000), (1, 3, 1000), (1, 4, last_offset)):
+        scenario.schedule(minor, index, offset)
+    await scenario.load()
+
+    # two frames, two sync pulses while disabled, then frames again from START_TIME
+    first = bench.now() + 3000
+    cycles = [first + k * period for k in range(8)]
+    await begin_ticks(scenario, cycles)
+    ticks = scenario.ticks
+    resumed = ticks[4:]
+    checker = scenario.checker
+    host = scenario.host
+
+    await bench.wait_until(ticks[1] + last_offset + 1000)
+    stopped = await bench.enable(on=False)
+    dropped_row = await host.read_result(1)
+
+    await bench.wait_until(cycles[3] + 5000)
+    await host.write_descriptor(1, rewritten.row())
+    written = bench.axi.last_write_time
+    await host.reg_write(REGS.START_TIME_LO, cycles[4] & 0xFFFFFFFF)
+    await host.reg_write(REGS.START_TIME_HI, cycles[4] >> 32)
+    checker.equal(decode_result(await host.read_result(1))["end_count"], decode_result(dropped_row)["end_count"],
+                  "end count of the entry captured ahead while frames were stopped")
+    enabled = await bench.enable()
+
+    scenario.ticks = ticks[:2] + resumed
+    scenario.frames = len(scenario.ticks)
+    await finish(scenario)
+    await scenario.collect()
+    model = predict(scenario)
+    model.write_row(written, 1, rewritten)
+    model.run_schedule(scenario.lists, ticks[:2], 2, stop=stopped, aperiodic=False)
+    model.run_schedule(scenario.lists, resumed, len(resumed), enable=enabled)
+    await verify(scenario, model)
+
+    last = scenario.descriptors[4].command1
+    running = [start for _, start, item in bench.starts()
+               if ticks[1] <= start < stopped and item.words and item.words[0].data == last]
+    checker.expect(running, "the last entry of the frame had not started when ENABLE was cleared")
+    commands = {index: descriptor.command1 for index, descriptor in scenario.descriptors.items()}
+    commands[1] = rewritten.command1
+    starts = [(start, item.words[0].data) for _, start, item in bench.starts() if start > stopped and item.words]
+    for entry in schedule_entries(scenario.lists, resumed, scenario.settings.minor_count):
+        end = entry.next_tick or resumed[-1] + period
+        seen = [start for start, word in starts
+                if resumed[entry.frame] <= start < end and word == commands[entry.index]]
+        what = f"descriptor {entry.index} in frame {entry.frame} after ENABLE was set again"
+        checker.equal(len(seen), 1, f"{what}: starts")
+        checker.expect(seen and abs(seen[0] - entry.target) <= 1,
+                       f"{what}: started at {seen}, T0 + offset is {entry.target}")
+    stale = [start for start, word in starts if word == scenario.descriptors[1].command1]
+    checker.equal(stale, [], "starts of the row the dropped capture held")
+    checker.check()
