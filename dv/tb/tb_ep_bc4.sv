@@ -4,11 +4,19 @@ module tb_ep_bc4
   import ep_pkg::*;
 #(
     parameter int unsigned XcvrDelayPs = 50_000
+) (
+`ifdef VERILATOR
+    input logic clk
+`endif
 );
 
+  logic rst_n;
+
+`ifdef VERILATOR
+  initial rst_n = 1'b0;
+`else
   // clock, the two halves sum to 15.625 ns at 1 ps precision
   logic clk;
-  logic rst_n;
 
   initial begin
     clk   = 1'b0;
@@ -20,6 +28,7 @@ module tb_ep_bc4
     #7.813 clk = 1'b1;
     #7.812 clk = 1'b0;
   end
+`endif
 
   // chip time base shared by the four blocks
   chip_time_t chip_time;
