@@ -10,13 +10,14 @@ include dv/corners.mk
 include dv/unit/dec/dec.mk
 include dv/model/model.mk
 include dv/formal/formal.mk
+include dv/coverage.mk
 
 RTL_FILES := rtl/ep_bc.f
 SRAM_STUB := syn/sram_macro_stub.v
 
 .PHONY: ci lint lint-sim lint-synth elab test synth mutants mutants-ci clean
 
-ci: lint elab test formal mutants-ci
+ci: lint elab test formal mutants-ci coverage
 
 # lint: both shipped builds, simulation and synthesis
 lint: lint-sim lint-synth
