@@ -343,23 +343,19 @@ The last run, on seed 1, gave these figures.
    * - Measure
      - Result
    * - line and branch points of ``rtl/``, after 11 exclusions
-     - 1,199 of 1,237 (96.9 %)
+     - 1,207 of 1,237 (97.6 %)
    * - cover points of the test plan
      - 137 of 143, the other 6 listed below
    * - cover properties of the RTL units
      - 65 of 81
    * - test modules run
-     - 12 of 13, all passed
+     - 13 of 13, all passed
    * - wall time on 8 cores
-     - 13 minutes
+     - about 12 minutes
 
-``test_four`` did not run, so the target failed. Its testbench top
-``tb_ep_bc4`` and the lanes in it still make the clock and the transceiver
-delay with delay statements, which Verilator builds only with timing
-support, and they will run once they take the clock and the delay line the
-way ``tb_ep_bc`` does. The 38 points not reached are in the decoder (9), the
-bus-health table (5), the retry engine (8), the frame scheduler (10) and the
-message sequencer (6). ``build/cov/summary.txt`` lists each of them.
+The 30 points not reached are in the decoder, the bus-health table, the
+retry engine, the frame scheduler and the message sequencer.
+``build/cov/summary.txt`` lists each of them after a run.
 
 Under Verilator the testbench top takes its clock from cocotb, and the 50 ns
 transceiver delay becomes a delay line of three clocks. An edge that reaches
