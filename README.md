@@ -139,4 +139,5 @@ health table and host, the units none of whose mutants survive. `make model`,
 | A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
 | The log writer's row contents are proved only to 18 clocks from reset | k-induction does not close over the writer's event queue |
 | The timing of reset assertion against the RAM macro is not shown by any test | the internal reset is asserted synchronously by design; RTL simulation cannot show setup and hold of an asynchronous input |
+| The testbench tops `dv/tb/tb_ep_bc.sv` and `dv/tb/tb_ep_bc_lane.sv` repeat about 190 lines | the four-instance top was built from a copy of the single-block top; the single-block top should instantiate the lane |
 | Layout (`make pnr`), equivalence checking of a routed netlist and gate-level simulation were not run | not built yet; they belong to a release, not to each landing |
