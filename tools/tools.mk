@@ -24,3 +24,16 @@ SYNTH_CMD = gatesyn --top ep_bc \
   syn/sram_macro_stub.v -F rtl/ep_bc.f
 # the synthesis summary line that holds the cell count and the slack
 SYNTH_SUMMARY_PATTERN := FLOW-040
+
+# layout: the stock OpenROAD flow with laypnr in place of openroad; the flow's
+# own synthesis is skipped (-o), and the project's netlist and SDC are taken
+FLOW_HOME ?= /opt/orfs/flow
+PNR_DIR := build/pnr
+PNR_CORES ?= 5
+PNR_RESULTS = $(PNR_DIR)/results/ihp-sg13g2/ep_bc/base
+PNR_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+  OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/ep_bc.v \
+  -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.v -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.sdc \
+  finish
