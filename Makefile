@@ -15,7 +15,7 @@ include dv/coverage.mk
 RTL_FILES := rtl/ep_bc.f
 SRAM_STUB := syn/sram_macro_stub.v
 
-.PHONY: ci lint lint-sim lint-synth elab test synth mutants mutants-ci clean
+.PHONY: ci lint lint-sim lint-synth elab test synth pnr mutants mutants-ci clean
 
 ci: lint elab test formal mutants-ci coverage
 
@@ -49,6 +49,15 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -e '$(SYNTH_SUMMARY_PATTERN)' $(SYNTH_DIR)/synth.log || { echo "no synthesis summary"; exit 1; }
+
+# layout of the whole block from syn/config.mk and syn/ep_bc.sdc; each run starts afresh
+pnr: synth
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_RESULTS)
+	cp $(SYNTH_DIR)/ep_bc.v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/ep_bc.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_CMD) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	python3 syn/pnr_report.py $(PNR_DIR)
 
 # deliberate one-line faults, each on a copy, against the test named in its row
 mutants:
