@@ -5,10 +5,16 @@ These are deliberate test bugs. Each is applied to a copy under
 build/mutants, never to the product. A mutant is killed when its test fails
 with results (a failed check, an assertion or the testbench's cycle
 watchdog). A build error or a wall-clock time-out is not a kill.
+
+A mutant listed in equivalent.tsv is instead proved equal to the original
+unit at the unit's outputs from reset, by a miter that holds both copies. It
+passes only when the proof completes; a failed, undecided or timed-out proof
+fails.
 """
 import argparse
 import concurrent.futures
 import csv
+import re
 import shutil
 import subprocess
 import sys
@@ -18,6 +24,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 WAIVED = Path(__file__).resolve().parent / "waived.tsv"
+EQUIVALENT = Path(__file__).resolve().parent / "equivalent.tsv"
+FILELIST = ROOT / "rtl" / "ep_bc.f"
+FORMAL_POWER = ROOT / "dv" / "formal" / "ep_formal_power.sv"
 COPY_DIRS = ["rtl", "dv", "sw", "tools", "syn", "Makefile"]
 
 
@@ -64,10 +73,53 @@ def results_of(work):
     return found, failures
 
 
-def run(row, timeout):
+def renamed(path, module, suffix, target):
+    text, count = re.subn(rf"\bmodule\s+{module}\b", f"module {module}_{suffix}", path.read_text())
+    if count != 1:
+        return False
+    target.write_text(text)
+    return True
+
+
+def prove(row, work, miter, timeout):
+    """Original (gold) and mutated (gate) unit side by side in the named
+    miter, proved by property-directed reachability from reset."""
+    proof = work / "proof"
+    shutil.rmtree(proof, ignore_errors=True)
+    proof.mkdir()
+    module = Path(row["file"]).stem
+    gold, gate = proof / f"{module}_gold.sv", proof / f"{module}_gate.sv"
+    if not (renamed(ROOT / row["file"], module, "gold", gold)
+            and renamed(work / row["file"], module, "gate", gate)):
+        return f"proof not built: module {module} not found once in {row['file']}"
+    miter_file = Path(__file__).resolve().parent / f"{miter}.sv"
+    if not miter_file.exists():
+        return f"proof not built: {miter_file.name} is missing"
+    packages = [ROOT / "rtl" / name for name in FILELIST.read_text().split() if name.endswith("_pkg.sv")]
+    sources = " ".join(str(path) for path in packages + [gold, gate, FORMAL_POWER, miter_file])
+    (proof / "miter.sby").write_text(
+        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
+        f"read_slang -DSYNTHESIS -DFORMAL -I{ROOT / 'rtl' / 'pkg'} {sources} --top {miter}\n"
+        f"prep -top {miter}\n")
+    try:
+        proc = subprocess.run(["sby", "-f", "miter.sby"], cwd=proof, capture_output=True, text=True,
+                              timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "proof time-out (not a pass)"
+    (work / "mutant.log").write_text(proc.stdout + proc.stderr)
+    if proc.returncode == 0 and "DONE (PASS" in proc.stdout:
+        return "proved equivalent"
+    if "DONE (FAIL" in proc.stdout:
+        return "proof failed: the outputs can differ"
+    return f"proof undecided or not run (sby exit {proc.returncode})"
+
+
+def run(row, timeout, miter=None):
     work, problem = make_copy(row)
     if problem:
         return problem
+    if miter:
+        return prove(row, work, miter, timeout)
     try:
         proc = subprocess.run(["make", "-C", str(work), row["test"]],
                               capture_output=True, text=True, timeout=timeout)
@@ -101,23 +153,28 @@ def main():
     if len(waived) > 2:
         print("FAIL: more than two mutants are waived")
         return 1
+    equivalent = {row["id"]: row["miter"] for row in load(EQUIVALENT)}
+    if set(equivalent) & set(waived):
+        print("FAIL: a mutant is both waived and listed for an equivalence proof")
+        return 1
     selected = [row for row in rows
                 if (not args.units or row["unit"] in args.units)
                 and (not args.ids or int(row["id"]) in args.ids)]
     bad = 0
-    killed = 0
+    passed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(
-            lambda row: run(row, args.timeout) if row["test"] else "no test named", selected))
+            lambda row: run(row, args.timeout, equivalent.get(row["id"]))
+            if row["test"] or row["id"] in equivalent else "no test named", selected))
     for row, verdict in zip(selected, verdicts):
-        if verdict == "killed":
-            killed += 1
+        if verdict in ("killed", "proved equivalent"):
+            passed += 1
         elif row["id"] in waived:
             verdict += f" (waived: {waived[row['id']]})"
         else:
             bad += 1
         print(f"mutant {row['id']:>2} {row['unit']:<7} {row['file']}:{row['line']} {verdict}")
-    print(f"{killed} passed, {bad} failed")
+    print(f"{passed} passed, {bad} failed")
     return 1 if bad else 0
 
 
