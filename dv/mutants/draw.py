@@ -5,7 +5,10 @@ Candidate lines are statements of the units' RTL that one of the fixed
 operators below can change. Lines are drawn with shuf from a fixed random
 source, half from control logic and half from data paths, and each drawn
 line takes the first operator that applies to it. Rows already in the table
-are kept; a new draw only adds rows.
+are kept; a new draw only adds rows, and a line already in the table is not
+drawn again. With --unit the draw takes lines of that unit alone, so that
+one unit's share can be topped up after its RTL changes (for example
+--unit dec --count 6 --test test-dec).
 """
 import argparse
 import csv
@@ -53,9 +56,9 @@ def mutate(text):
     return None, None
 
 
-def candidates():
+def candidates(units):
     rows = []
-    for unit in UNITS:
+    for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -77,6 +80,8 @@ def candidates():
 
 
 def shuf(lines, count, seed):
+    if not lines or count <= 0:
+        return []
     source = ROOT / "build" / "mutants" / f"random-{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes(bytes((seed * 131 + i * 7) % 256 for i in range(1 << 16)))
@@ -90,20 +95,26 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1553)
+    parser.add_argument("--unit", choices=UNITS, help="draw from this unit only")
+    parser.add_argument("--test", default="", help="make target written into the new rows")
     args = parser.parse_args()
 
     existing = []
     if TABLE.exists():
         with TABLE.open() as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
+    # a line already drawn stays taken after it moves
     taken = {(row["file"], row["line"]) for row in existing}
-    pool = [row for row in candidates() if (row[2], str(row[3])) not in taken]
+    taken_text = {(row["file"], row["old"]) for row in existing}
+    units = [args.unit] if args.unit else UNITS
+    pool = [row for row in candidates(units)
+            if (row[2], str(row[3])) not in taken and (row[2], row[4].strip()) not in taken_text]
     keyed = {f"{row[2]}:{row[3]}": row for row in pool}
 
     drawn = []
-    for kind in ("control", "data"):
+    for kind, count in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
         keys = [key for key, row in keyed.items() if row[1] == kind]
-        drawn += shuf(keys, args.count // 2, args.seed + len(kind))
+        drawn += shuf(keys, count, args.seed + len(kind))
 
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)
     with TABLE.open("a" if existing else "w", newline="") as handle:
@@ -114,7 +125,7 @@ def main():
             unit, kind, path, number, text = keyed[key]
             _, new = mutate(text)
             writer.writerow({"id": next_id, "unit": unit, "kind": kind, "file": path,
-                             "line": number, "old": text.strip(), "new": new.strip(), "test": ""})
+                             "line": number, "old": text.strip(), "new": new.strip(), "test": args.test})
             next_id += 1
     print(f"drew {len(drawn)} mutants into {TABLE.relative_to(ROOT)}")
 
