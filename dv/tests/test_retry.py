@@ -2,7 +2,8 @@ import random
 
 import cocotb
 
-from model import NO_RESPONSE, Policy, Settings
+from model import LOG_LATENCY, NO_RESPONSE, Policy, Settings
+from regs import REGS
 from rt import Behaviour, Reply
 from scenario import Scenario
 from transfers import FRAME, make_descriptor, run, setup
@@ -25,6 +26,13 @@ def retry_deviations(scenario):
     return deviations
 
 
+async def next_round(bench, name):
+    await bench.reset()
+    await bench.wait_clear()
+    bench.new_round()
+    return Scenario(bench, Settings(minor_period=FRAME, minor_count=64, demote_n=0), name)
+
+
 def random_policies(rng):
     policies = []
     for _ in range(8):
@@ -41,11 +49,7 @@ async def alternate_bus_retry_starts_at_timeout_plus_gap(dut):
     deviations = []
     for round_number in range(3):
         if round_number:
-            await bench.reset()
-            await bench.wait_clear()
-            bench.new_round()
-            scenario = Scenario(bench, Settings(minor_period=FRAME, minor_count=64, demote_n=0),
-                                f"alternate_bus_retry_starts_at_timeout_plus_gap_{round_number}")
+            scenario = await next_round(bench, f"alternate_bus_retry_starts_at_timeout_plus_gap_{round_number}")
         settings = scenario.settings
         settings.gap = rng.randrange(128, 1500)
         settings.timeout = rng.randrange(260, 2600)
@@ -191,3 +195,44 @@ async def status_sync_on_the_timeout_cycle(dut):
         scenario.add(index, make_descriptor(scenario, rng, ("bc_rt", "rt_bc")[index & 1], index, index & 1, words=3))
         order.append(index)
     await run(scenario, order)
+
+
+@cocotb.test()
+async def no_response_end_tagged_alike_for_every_timeout(dut):
+    """Silent RTs under TIMEOUT from 0 to 4095: every END_FAILED tag lies the same distance after D, because
+    the no-response decision is made at D + 82 whatever TIMEOUT is."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench, scenario = await setup(dut, "no_response_end_tagged_alike_for_every_timeout")
+    distances = {}
+    errors = []
+    for round_number, timeout in enumerate((0, 1, 2, 31, 32, 896, 4095)):
+        if round_number:
+            scenario = await next_round(bench, f"no_response_end_tagged_alike_for_every_timeout_{timeout}")
+        scenario.settings.timeout = timeout
+        scenario.settings.resp_min, scenario.settings.resp_max = 0, 4095
+        order = []
+        for index, kind in enumerate(("bc_rt", "rt_bc", "mode", "rt_rt"), start=1):
+            rt = 2 * index
+            scenario.behave(rt, Behaviour(MUTE))
+            scenario.behave(rt + 1, Behaviour(MUTE))
+            scenario.add(index, make_descriptor(scenario, rng, kind, rt, index & 1, words=3, sender=rt + 1))
+            order.append(index)
+        await run(scenario, order, check=False)
+
+        ends = {entry.index: entry for entry in scenario.log.entries if entry.code == REGS.EV_END_FAILED}
+        for message in scenario.model.messages:
+            if message.outcome != NO_RESPONSE:
+                continue
+            if message.index not in ends:
+                scenario.checker.errors.append(f"TIMEOUT {timeout}: no END_FAILED for descriptor {message.index}")
+                continue
+            distance = ends[message.index].tag - message.attempts[-1].d
+            distances.setdefault(distance, []).append((timeout, message.index))
+            scenario.checker.expect(82 <= distance <= 82 + LOG_LATENCY,
+                                    f"TIMEOUT {timeout}: descriptor {message.index} END_FAILED at D + {distance}")
+        errors += scenario.checker.errors
+
+    dut._log.info(f"END_FAILED tag minus D: {dict((d, len(cases)) for d, cases in distances.items())}")
+    if len(distances) != 1:
+        errors.append(f"END_FAILED tag minus D differs with TIMEOUT: {distances}")
+    assert not errors, "\n".join(errors)
