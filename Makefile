@@ -63,10 +63,8 @@ pnr: synth
 mutants:
 	python3 dv/mutants/run.py --jobs $(NPROC)
 
-# the units whose every mutant is killed or waived; the README lists the others
-MUTANT_CI_UNITS := enc retry health host
-mutants-ci:
-	python3 dv/mutants/run.py --jobs $(NPROC) --units $(MUTANT_CI_UNITS)
+# every unit's share
+mutants-ci: mutants
 
 clean:
 	rm -rf build
