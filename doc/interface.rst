@@ -295,11 +295,12 @@ message error and busy never fail an attempt and are reported in the result.
 In a silent window (broadcast) any word with ``S <= D`` is a ``FORMAT``
 error.
 
-A window in which no status was confirmed is decided as a no-response at
-``D + 82``, the decoder's input latency plus its sync confirmation, for every
-``TIMEOUT`` from 0 to 4095. The entry that records the outcome
-(``ATTEMPT_FAILED`` or the end summary) is therefore tagged at the same
-distance after ``D`` for every ``TIMEOUT`` when no other event is pending.
+A window in which no response was heard is decided at ``D + 82`` for every
+``TIMEOUT`` from 0 to 4095, because a status with ``S = D`` is confirmed only
+then (the decoder's input latency plus its sync confirmation). After a
+no-response, the entry that records the outcome (``ATTEMPT_FAILED`` or the
+end summary) is therefore tagged at the same distance after ``D`` for every
+``TIMEOUT`` when no other event is pending.
 
 In RT-RT the transmitting RT's window comes first and decides the attempt
 with the rules above. When it passes, the receiving RT's window starts at
