@@ -81,9 +81,58 @@ def renamed(path, module, suffix, target):
     return True
 
 
-def prove(row, work, miter, timeout):
-    """Original (gold) and mutated (gate) unit side by side in the named
-    miter, proved by property-directed reachability from reset."""
+PORT = re.compile(r"^\s*(input|output)\s+(.+?)\s+(\w+)\s*,?\s*$")
+IMPORT = re.compile(r"^\s*import\s+[\w:*,\s]+;")
+
+
+def miter_text(path, module):
+    """A miter holding the original (gold) and mutated (gate) unit, both fed
+    the same inputs, that asserts every output equal in every cycle once
+    reset has been held in the first clock."""
+    text = path.read_text()
+    head = re.search(rf"\bmodule\s+{module}\b(.*?)\);", text, re.S)
+    if head is None or "#(" in head.group(1):
+        return None
+    imports = []
+    ports = []
+    for line in head.group(1).splitlines():
+        if IMPORT.match(line):
+            imports.append(line.strip())
+        elif PORT.match(line):
+            direction, kind, name = PORT.match(line).groups()
+            ports.append((direction, kind, name))
+        elif line.strip() not in ("", "("):
+            return None
+    inputs = [port for port in ports if port[0] == "input"]
+    outputs = [port for port in ports if port[0] == "output"]
+    if not outputs or {"clk_i", "rst_ni"} - {name for _, _, name in inputs}:
+        return None
+
+    lines = [f"module {module}_miter", *[f"  {line}" for line in imports], "("]
+    lines += [f"    input {kind} {name}," for _, kind, name in inputs]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [");", ""]
+    for side in ("gold", "gate"):
+        lines += [f"  {kind} {side}_{name};" for _, kind, name in outputs]
+    lines += ["  logic powered;", "",
+              "  ep_formal_power u_power (.clk_i(clk_i), .rst_ni(rst_ni), .powered_o(powered));", ""]
+    for side in ("gold", "gate"):
+        connections = [f".{name}({name})" for _, _, name in inputs]
+        connections += [f".{name}({side}_{name})" for _, _, name in outputs]
+        lines += [f"  {module}_{side} u_{side} ("]
+        lines += [f"      {item}," for item in connections]
+        lines[-1] = lines[-1].rstrip(",")
+        lines += ["  );", ""]
+    gold = ", ".join(f"gold_{name}" for _, _, name in outputs)
+    gate = ", ".join(f"gate_{name}" for _, _, name in outputs)
+    lines += ["  always_comb begin", "    if (powered) begin", f"      assert ({{{gold}}} == {{{gate}}});",
+              "    end", "  end", "", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def prove(row, work, timeout):
+    """Original and mutated unit side by side in a miter built from the
+    unit's port list, proved by property-directed reachability from reset."""
     proof = work / "proof"
     shutil.rmtree(proof, ignore_errors=True)
     proof.mkdir()
@@ -92,15 +141,20 @@ def prove(row, work, miter, timeout):
     if not (renamed(ROOT / row["file"], module, "gold", gold)
             and renamed(work / row["file"], module, "gate", gate)):
         return f"proof not built: module {module} not found once in {row['file']}"
-    miter_file = Path(__file__).resolve().parent / f"{miter}.sv"
-    if not miter_file.exists():
-        return f"proof not built: {miter_file.name} is missing"
-    packages = [ROOT / "rtl" / name for name in FILELIST.read_text().split() if name.endswith("_pkg.sv")]
-    sources = " ".join(str(path) for path in packages + [gold, gate, FORMAL_POWER, miter_file])
+    text = miter_text(ROOT / row["file"], module)
+    if text is None:
+        return f"proof not built: the ports of {module} were not all read"
+    miter = proof / f"{module}_miter.sv"
+    miter.write_text(text)
+
+    # the rest of the RTL, unchanged, for the unit's submodules; the top is left out
+    listed = [ROOT / "rtl" / name for name in FILELIST.read_text().split()]
+    others = [path for path in listed if path not in (ROOT / row["file"], ROOT / "rtl" / "top" / "ep_bc.sv")]
+    sources = " ".join(str(path) for path in others + [gold, gate, FORMAL_POWER, miter])
     (proof / "miter.sby").write_text(
         "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
-        f"read_slang -DSYNTHESIS -DFORMAL -I{ROOT / 'rtl' / 'pkg'} {sources} --top {miter}\n"
-        f"prep -top {miter}\n")
+        f"read_slang -DSYNTHESIS -DFORMAL -I{ROOT / 'rtl' / 'pkg'} {sources} --top {module}_miter\n"
+        f"prep -top {module}_miter\n")
     try:
         proc = subprocess.run(["sby", "-f", "miter.sby"], cwd=proof, capture_output=True, text=True,
                               timeout=timeout)
@@ -114,12 +168,12 @@ def prove(row, work, miter, timeout):
     return f"proof undecided or not run (sby exit {proc.returncode})"
 
 
-def run(row, timeout, miter=None):
+def run(row, timeout, proved=False):
     work, problem = make_copy(row)
     if problem:
         return problem
-    if miter:
-        return prove(row, work, miter, timeout)
+    if proved:
+        return prove(row, work, timeout)
     try:
         proc = subprocess.run(["make", "-C", str(work), row["test"]],
                               capture_output=True, text=True, timeout=timeout)
@@ -153,8 +207,8 @@ def main():
     if len(waived) > 2:
         print("FAIL: more than two mutants are waived")
         return 1
-    equivalent = {row["id"]: row["miter"] for row in load(EQUIVALENT)}
-    if set(equivalent) & set(waived):
+    equivalent = {row["id"] for row in load(EQUIVALENT)}
+    if equivalent & set(waived):
         print("FAIL: a mutant is both waived and listed for an equivalence proof")
         return 1
     selected = [row for row in rows
@@ -164,7 +218,7 @@ def main():
     passed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(
-            lambda row: run(row, args.timeout, equivalent.get(row["id"]))
+            lambda row: run(row, args.timeout, row["id"] in equivalent)
             if row["test"] or row["id"] in equivalent else "no test named", selected))
     for row, verdict in zip(selected, verdicts):
         if verdict in ("killed", "proved equivalent"):
