@@ -6,7 +6,7 @@ CORNERS_RUN = $(if $(SIM_RUN),$(SIM_RUN),tools/cocotb-run.sh)
 CORNERS_SIM_ARGS = $(SIM_RANDOM_INIT_ARGS)
 CORNERS_TOP := tb_ep_bc
 CORNERS_FILELIST := dv/tb/tb.f
-CORNERS_MODULES := resets corners
+CORNERS_MODULES := resets corners closure
 CORNERS_TARGETS := $(foreach module,$(CORNERS_MODULES),test-$(module))
 CORNERS_CMD = $(CORNERS_RUN) $(CORNERS_BUILD)/$(1) $(CORNERS_TOP) test_$(1) $(CORNERS_SEED) \
   $(CORNERS_FILELIST) $(CORNERS_SIM_ARGS)
