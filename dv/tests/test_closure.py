@@ -15,7 +15,7 @@ from transfers import Replies, make_descriptor, run, setup
 MUTE = Reply(kind="mute")
 GOOD = Reply(response_time=420)
 
-# the RT whose words are put into silent windows; no descriptor addresses it
+# the RT whose words go into silent windows, which no descriptor addresses
 SILENT_SPEAKER = 20
 
 
