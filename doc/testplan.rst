@@ -48,9 +48,28 @@ Transfers and responses
        data, under retrying and non-retrying policies
      - ``test_corners.busy_and_message_error_on_every_transfer_type``
      - ``attempt_cg.unicast``, ``attempt_cg.broadcast_rt_rt``
-   * - a word in the silent window of a broadcast
-     - none yet
+   * - a word in the silent window of a broadcast BC-RT, mode code and mode
+       code with data, at and after ``D``, retried under a format trigger
+     - ``test_closure.word_in_the_silent_window_of_a_broadcast``
      - ``attempt_cg.broadcast_silent``, ``attempt_cg.silent_outcome``
+   * - the response time reported for a word in a silent window
+     - ``test_closure.response_time_of_a_word_in_a_silent_window``
+       (fails, see below)
+     - ``attempt_cg.silent_outcome``
+   * - a broadcast RT-RT whose transmitting RT is silent or late, and a mode
+       code with BC data to a silent or late RT
+     - ``test_closure.silent_rts_after_broadcast_rt_rt_and_mode_code_with_data``
+     - ``attempt_cg.broadcast_rt_rt``, ``attempt_cg.unicast``
+   * - the retry after a late transmitting RT of a broadcast RT-RT
+     - ``test_closure.late_sender_of_a_broadcast_rt_rt_holds_the_retry``
+       (fails, see below)
+     - ``event_cg.code.late_response``
+   * - a response of 64 and 72 words to an RT-BC of 32
+     - ``test_closure.response_longer_than_the_word_counter``
+     - ``attempt_cg.unicast_outcome``
+   * - two responses on the other bus in one attempt under a long ``TIMEOUT``
+     - ``test_closure.second_response_on_the_other_bus_in_one_attempt``
+     - ``event_cg.code.wrong_bus``
    * - mode codes 2 and 18 complete with a retained message error or busy
      - ``test_corners.mode_codes_2_and_18_complete_with_retained_errors``
      - ``c_retained_status_mode``
@@ -90,6 +109,22 @@ with an invalid descriptor is reached in ``test_host``, which does not check
 it. The fail-safe cannot trip from a fault-free sequencer, because 33 words last
 42,240 clocks and ``FAILSAFE`` is at least 43,520. The trip test therefore
 forces a shorter fail-safe into the timing configuration.
+
+No RT answers a broadcast, so the silent window tests put the words on the
+bus themselves. A word whose sync begins within 64 clocks of the end of the
+block's last word falls in the receiver's echo blanking and is not heard,
+so these words come at least 220 clocks after ``P``. Two of these tests fail
+and are listed in ``dv/known_failures.txt``:
+
+* ``response_time_of_a_word_in_a_silent_window`` expects the result row's
+  ``response_time`` to hold ``S - P`` of the word, because the specification
+  gives the response time of the first word of the attempt's first window,
+  valid or not. The block reports 0.
+* ``late_sender_of_a_broadcast_rt_rt_holds_the_retry`` expects the retry to
+  wait for ``D`` of the window that follows the late status from its own
+  ``P2``, because the specification makes no exception for a broadcast
+  RT-RT. The block starts the retry 864 clocks earlier, at the end of the
+  late response plus ``GAP``.
 
 Retry and bus choice
 --------------------
@@ -143,6 +178,13 @@ Bus health
    * - snapshots racing updates of the same entry
      - ``test_health.snapshots_racing_updates``
      - ``c_snapshot_meets_update``
+   * - ``consecutive`` and ``good_streak`` held at 255 after 256 faults and
+       256 good transfers
+     - ``test_closure.health_counts_saturate``
+     - ``event_cg.code.attempt_failed``
+
+``failures`` reaches its limit of 0xFFFF only after 65,535 faults of one RT
+on one bus, about 150 million clocks, and no test runs that long.
 
 Frame scheduler
 ---------------
@@ -170,6 +212,23 @@ Frame scheduler
    * - ``ENABLE`` cleared across the hold and the start cycle
      - ``test_sched.enable_clear_swept_across_hold_and_start``
      - ``c_enable_clear_skips``
+   * - ``ENABLE`` cleared with the next frame's entry armed, waiting behind
+       a long message, or being offered, and across the tick of an empty
+       frame
+     - ``test_closure.enable_cleared_with_the_next_frame_captured``,
+       ``test_closure.enable_clear_swept_across_the_offer_of_the_next_frame``,
+       ``test_closure.enable_clear_swept_across_an_empty_frame_tick``
+     - ``c_next_frame_entry``
+   * - ``ENABLE`` cleared and set again while a message runs with entries of
+       its frame behind it
+     - ``test_closure.enable_cleared_and_set_again_while_a_message_runs``
+     - ``end_cg.scheduled.skipped``, ``c_frames_begin``
+   * - the first tick swept across the ``ENABLE`` write
+     - ``test_closure.first_tick_swept_across_the_enable_write``
+     - ``c_frames_begin``
+   * - an overrun while four entries of the frame wait behind the message
+     - ``test_closure.overrun_with_the_lookahead_inside_the_frame``
+     - ``event_cg.code.frame_overrun``, ``c_tick_mid_message``
    * - entries out of order and at equal offsets
      - ``test_sched.out_of_order_and_equal_offsets``
      - ``event_cg.code.out_of_order``
@@ -248,6 +307,10 @@ Host access and message RAM
    * - a write and a read of one address presented in the same cycle
      - ``test_host.axi_read_and_write_in_one_cycle``
      - ``c_write_and_read_together``
+   * - host reads and writes of the message RAM back to back while messages
+       run
+     - ``test_closure.host_ram_traffic_while_messages_run``
+     - ``c_tagged_receive``
    * - a commit racing the capture of the same descriptor at every relative
        cycle
      - ``test_host.commit_racing_a_scheduled_capture_at_every_relative_cycle``
@@ -334,7 +397,8 @@ are counted and listed but do not fail the target. It writes
 ``build/cov/summary.txt``, with the figures per file and every point not
 reached, and annotated sources in ``build/cov/annotated``.
 
-The last run, on seed 1, gave these figures.
+The last run of ``make coverage COV_JOBS=3``, on seed 1, gave these
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -342,20 +406,52 @@ The last run, on seed 1, gave these figures.
 
    * - Measure
      - Result
-   * - line and branch points of ``rtl/``, after 11 exclusions
-     - 1,207 of 1,237 (97.6 %)
+   * - line and branch points of ``rtl/``, after 19 exclusions covering
+       20 points
+     - 1,219 of 1,228 (99.3 %)
    * - cover points of the test plan
-     - 137 of 143, the other 6 listed below
+     - 143 of 143
    * - cover properties of the RTL units
-     - 65 of 81
+     - 67 of 81
    * - test modules run
-     - 13 of 13, all passed
-   * - wall time on 8 cores
-     - about 12 minutes
+     - 14 of 14, all passed but for the two known failures of
+       ``test_closure``
+   * - wall time on 3 jobs
+     - 18 minutes
 
-The 30 points not reached are in the decoder, the bus-health table, the
-retry engine, the frame scheduler and the message sequencer.
-``build/cov/summary.txt`` lists each of them after a run.
+Eight of the exclusions are states and transitions of the retry engine,
+the sequencer and the lookahead that no legal stimulus reaches, each with
+its reason in the file. They were found by reading the RTL, not proved.
+
+The nine points not reached are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Reason
+   * - ``ep_mnch_dec.sv``, the pending word at a pinned crossing, the
+       clamps of the mid-sync offset and activity after the parity bit that
+       is not a sync (4 points)
+     - they need contiguous words whose sync halves or crossings lie beyond
+       the jitter limit, or words with extra bits, which no test drives yet
+   * - ``ep_health.sv``, ``failures`` held at 0xFFFF
+     - 65,535 faults of one RT on one bus take about 150 million clocks
+   * - ``ep_sched.sv``, a flush that meets an aperiodic head in flight
+     - no test flushes the queue while its head is accepted and armed
+   * - ``ep_sched_timer.sv``, the frame time held at its maximum
+     - it needs 2^24 clocks without a tick
+   * - ``ep_msg_seq.sv``, the end of an attempt while a RAM access is
+       pending
+     - only a fail-safe trip during a data read ends an attempt with a RAM
+       access pending, and the fail-safe cannot trip within its register
+       range. It is not excluded, because the exclusion format cannot name
+       this line alone (``SEQ_DROP`` has the same text, and its branch is
+       reached).
+   * - ``ep_seq_log.sv``, an event of the sequencer held back by the log
+     - it needs the log's four-entry queue full when the sequencer posts,
+       and no test was found that fills it
 
 Under Verilator the testbench top takes its clock from cocotb, and the 50 ns
 transceiver delay becomes a delay line of three clocks. An edge that reaches
@@ -367,20 +463,5 @@ write made on a clock edge is first seen at the next edge on both simulators.
 Cover points not yet reached
 ----------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Cover point
-     - Reason
-   * - ``attempt_cg.broadcast_silent.bc_rt_x_format``,
-       ``attempt_cg.broadcast_silent.mode_x_format``,
-       ``attempt_cg.broadcast_silent.mode_rx_x_format``,
-       ``attempt_cg.silent_outcome.format``
-     - no test puts a word into the silent window of a broadcast BC-RT or
-       broadcast mode code
-   * - ``attempt_cg.broadcast_rt_rt.no_response``
-     - no test gives a broadcast RT-RT a transmitting RT that stays silent
-   * - ``attempt_cg.unicast.mode_rx_x_no_response``
-     - the faulty-reply tests send mode codes with RT data only, so no RT
-       stays silent after a mode code with BC data
+A cover point that a run does not reach is listed here with its reason. The
+last run reached every cover point of the plan.
