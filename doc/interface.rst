@@ -351,9 +351,10 @@ every retry goes on the bus opposite the previous attempt, and without it
 the first retry stays on the same bus and later retries alternate.
 
 A retry is armed as soon as the failed attempt's outcome is known and starts
-at its gap release, which is ``D + GAP`` after a no-response, or the end of
-the faulty response plus ``GAP``, unless a start hold applies. Each retried
-failure is logged as ``ATTEMPT_FAILED``.
+at its gap release, unless a start hold applies. After a no-response the
+release is ``GAP`` after the later of ``D`` and the end of the last word on
+either bus, and after a faulty response it is ``GAP`` after the end of that
+response. Each retried failure is logged as ``ATTEMPT_FAILED``.
 
 Bus health
 ----------

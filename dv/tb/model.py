@@ -17,6 +17,7 @@ NEVER_FITS = REGS.OUT_NEVER_FITS
 FIT_TIMEOUT = REGS.OUT_FIT_TIMEOUT
 
 INPUT_LATENCY = 6
+PARITY_TO_END = WORD - MID_PARITY
 LOG_LATENCY = 256
 
 BC_RT, RT_BC, RT_RT, MODE, MODE_BC_DATA, MODE_RT_DATA = range(6)
@@ -424,7 +425,8 @@ class Model:
         """Judge the words an RT sends after mid-parity (or P2) p."""
         s = self.settings
         d = p + s.timeout
-        result = Window(reference=d)
+        # the last word before the window ends 32 clocks after p, later than D when TIMEOUT is below 32
+        result = Window(reference=max(d, p + PARITY_TO_END))
         response = None
         if reply is not None:
             response = build_response(rt, reply, bus, returned, [0] * max(1, returned), cmd)
@@ -462,7 +464,7 @@ class Model:
                      check_bus=False)
             result.outcome = OK if silent else NO_RESPONSE
             result.faulty = not silent
-            result.reference = max(d, end)
+            result.reference = max(result.reference, end)
             result.late_onset = mid - SYNC_HALF
             result.late_end = end
             return result, response
