@@ -236,3 +236,79 @@ async def no_response_end_tagged_alike_for_every_timeout(dut):
     if len(distances) != 1:
         errors.append(f"END_FAILED tag minus D differs with TIMEOUT: {distances}")
     assert not errors, "\n".join(errors)
+
+
+
+async def short_timeout_retries(dut, name, cases):
+    """Run the (kind, transmitting RT's reply) cases with a silent addressed RT under TIMEOUT from 0 to 33,
+    on both retry orders; returns the mismatches, each retry's start against the model first."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench, scenario = await setup(dut, name)
+    errors = []
+    measured = 0
+    for round_number, timeout in enumerate((0, 1, 2, 16, 31, 32, 33)):
+        if round_number:
+            scenario = await next_round(bench, f"{name}_{timeout}")
+        settings = scenario.settings
+        settings.timeout = timeout
+        settings.resp_min, settings.resp_max = 0, 4095
+        settings.policies[1] = Policy(2, False, no_response=True)
+        settings.policies[2] = Policy(2, True, no_response=True)
+        order = []
+        for policy in (1, 2):
+            for kind, sender in cases:
+                index = len(order) + 1
+                rt = 2 * index
+                scenario.behave(rt, Behaviour(MUTE))
+                scenario.behave(rt + 1, Behaviour(sender))
+                descriptor = make_descriptor(scenario, rng, kind, rt, index & 1, words=3, sender=rt + 1)
+                descriptor.policy = policy
+                scenario.add(index, descriptor)
+                order.append(index)
+        await run(scenario, order, check=False)
+
+        # every retry against the model
+        seen = scenario.bench.starts()
+        expected = [(message, attempt) for message in scenario.model.messages for attempt in message.attempts]
+        if len(seen) != len(expected):
+            errors.append(f"TIMEOUT {timeout}: {len(seen)} transmissions, model has {len(expected)}")
+        offsets = {}
+        for (bus, start, _), (message, attempt) in zip(seen, expected):
+            if attempt.number == 0:
+                continue
+            before = message.attempts[attempt.number - 1]
+            measured += 1
+            offsets.setdefault(start - before.d - settings.gap, []).append(message.index)
+            what = f"TIMEOUT {timeout}: descriptor {message.index} retry {attempt.number}"
+            if bus != attempt.bus:
+                errors.append(f"{what} on bus {'AB'[bus]}, expected {'AB'[attempt.bus]}")
+            if not attempt.start <= start <= attempt.start + attempt.slack:
+                errors.append(f"{what} starts at {start}, expected {attempt.start} to"
+                              f" {attempt.start + attempt.slack} (D {before.d}, gap reference {before.reference},"
+                              f" hold end {before.late_end}, GAP {settings.gap})")
+        dut._log.info(f"TIMEOUT {timeout}: retry start minus D + GAP: "
+                      f"{dict((offset, len(indices)) for offset, indices in sorted(offsets.items()))}")
+        errors += [f"TIMEOUT {timeout}: {error}" for error in scenario.checker.errors]
+
+    if not measured:
+        errors.append("no retry was measured")
+    return errors
+
+
+@cocotb.test()
+async def retry_after_silence_starts_at_gap_release_for_short_timeouts(dut):
+    """Retries after silent RTs under TIMEOUT from 0 to 33 on both retry orders. Below 32, D comes before the
+    end of the request, so every retry starts within one clock of that end plus GAP."""
+    errors = await short_timeout_retries(dut, "retry_after_silence_starts_at_gap_release_for_short_timeouts",
+                                         [("bc_rt", MUTE), ("rt_bc", MUTE), ("mode", MUTE), ("rt_rt", MUTE)])
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test()
+async def retry_after_late_sender_and_silent_receiver_for_short_timeouts(dut):
+    """RT-RT whose transmitting RT always answers past D and whose receiving RT is silent, under TIMEOUT from
+    0 to 33. The receiving RT's window from P2 has its D before the end of the last received word, so every
+    retry starts within one clock of that end plus GAP."""
+    errors = await short_timeout_retries(dut, "retry_after_late_sender_and_silent_receiver_for_short_timeouts",
+                                         [("rt_rt", Reply(response_time=200))])
+    assert not errors, "\n".join(errors)
