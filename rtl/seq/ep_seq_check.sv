@@ -63,6 +63,8 @@ module ep_seq_check
   attempt_result_t result_d;
 
   window_time_t since_ref;
+  logic [RespTimeW-1:0] resp_time;
+  logic timed_start;
   status_t status;
   logic first_word;
   logic word_bad;
@@ -75,6 +77,11 @@ module ep_seq_check
   outcome_e end_outcome;
 
   assign since_ref = resp_tag_i - ref_i;
+  assign resp_time = since_ref[RespTimeW-1:0];
+
+  // the first window's time is kept, silent or not
+  assign timed_start = resp_start_i && (kind_q != WIN_ABSORB) && !second_q;
+
   assign status = status_t'(word_i.data);
 
   // other status bits are only reported
@@ -136,9 +143,9 @@ module ep_seq_check
           verdict_d = (kind_q == WIN_SILENT) ? OUT_FORMAT : OUT_OK;
           status_only_d = 1'b0;
           unheard_d = 1'b0;
-          resp_time_d = {|since_ref[WindowW-1:RespTimeW], since_ref[RespTimeW-1:0]};
-          if ((kind_q == WIN_EXPECT) && !second_q) begin
-            result_d.response_time = since_ref[RespTimeW-1:0];
+          resp_time_d = {|since_ref[WindowW-1:RespTimeW], resp_time};
+          if (timed_start) begin
+            result_d.response_time = resp_time;
           end
         end else if (decide_i) begin
           phase_d  = CHECK_IDLE;
@@ -300,8 +307,10 @@ module ep_seq_check
   `EP_ASSERT(WordInResponse_A, word_valid_i |-> phase_q == CHECK_RECEIVE || clear_i)
   `EP_ASSERT(BeginIdle_A, begin_i |-> phase_q == CHECK_IDLE)
   `EP_ASSERT(StoreInBuffer_A, store_valid_o |-> data_index < plan_i.receive_words)
+  `EP_ASSERT(FirstWindowTime_A, timed_start |=> result_q.response_time == $past(resp_time))
   `EP_ASSERT_KNOWN(FinishKnown_A, finish_o)
   `EP_COVER(SilentWindowWord_C, resp_start_i && (kind_q == WIN_SILENT))
+  `EP_COVER(SilentWindowTime_C, resp_start_i && (kind_q == WIN_SILENT) && !second_q)
   `EP_COVER(AbsorbWindow_C, start_ref_o && (kind_d == WIN_ABSORB))
   `EP_COVER(StatusOnlyReply_C, word_valid_i && status_only_d && !status_only_q)
   `EP_COVER(Unexpected_C, unexpected_o)
