@@ -314,7 +314,8 @@ one attempt has started after that one (it came after ``D``, or after the
 attempt ended), is likewise followed by the receiving RT's window from its
 own ``P2``. No transmission starts until that window's ``D``, which is then a
 gap reference point, or until a response heard in it has ended, and that
-response is discarded and logged as described below.
+response is discarded and logged as described below. This applies to a
+broadcast RT-RT as well, whose second window is a silent one.
 A status from the receiving RT that arrives while the first window awaits the
 transmitting RT's status (its RT address is ``command1``'s) is logged as
 ``UNEXPECTED`` and the attempt counts as no response from the transmitting

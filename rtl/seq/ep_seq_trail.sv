@@ -149,7 +149,7 @@ module ep_seq_trail
         fire_q <= 1'b0;
       end else begin
         if (claim) begin
-          rt_rt_q  <= plan_i.rt_rt && !plan_i.broadcast;
+          rt_rt_q  <= plan_i.rt_rt;
           sender_q <= plan_i.rt2;
           reach_q  <= reach;
         end else if (started_i && !latest_q) begin
@@ -191,7 +191,7 @@ module ep_seq_trail
 
   // the rest of the plan is the checker's
   logic unused;
-  assign unused = ^{plan_i.receive_words, plan_i.status_exempt, plan_i.rt1};
+  assign unused = ^{plan_i.broadcast, plan_i.receive_words, plan_i.status_exempt, plan_i.rt1};
 
 `ifndef SYNTHESIS
   `EP_ASSERT(NoStartWhileHeld_A, started_i |-> !$past(hold_o))
