@@ -113,18 +113,7 @@ forces a shorter fail-safe into the timing configuration.
 No RT answers a broadcast, so the silent window tests put the words on the
 bus themselves. A word whose sync begins within 64 clocks of the end of the
 block's last word falls in the receiver's echo blanking and is not heard,
-so these words come at least 220 clocks after ``P``. Two of these tests fail
-and are listed in ``dv/known_failures.txt``:
-
-* ``response_time_of_a_word_in_a_silent_window`` expects the result row's
-  ``response_time`` to hold ``S - P`` of the word, because the specification
-  gives the response time of the first word of the attempt's first window,
-  valid or not. The block reports 0.
-* ``late_sender_of_a_broadcast_rt_rt_holds_the_retry`` expects the retry to
-  wait for ``D`` of the window that follows the late status from its own
-  ``P2``, because the specification makes no exception for a broadcast
-  RT-RT. The block starts the retry 864 clocks earlier, at the end of the
-  late response plus ``GAP``.
+so these words come at least 220 clocks after ``P``.
 
 Retry and bus choice
 --------------------
