@@ -462,7 +462,8 @@ Aperiodic messages
 
 A write of a descriptor index to ``APER_PUSH`` appends it to a queue of 16
 entries, which is served in order while ``CTRL.APER_ENABLE`` is 1. A push to
-a full queue is refused with SLVERR. The queued entry is captured when it
+a full queue is refused with SLVERR (see the flush below for the one other
+case). The queued entry is captured when it
 reaches the head.
 
 While frames run, the head starts only when it fits: ``E + duration + GAP <=
@@ -479,11 +480,22 @@ ends at once as ``NEVER_FITS``. A head that has not fitted for ``MINOR_COUNT`` t
 While frames do not run (``CTRL.ENABLE`` is 0), queued messages run as soon as
 they can. While ``ENABLE`` is 1 and frame 0 has not begun, the queue waits.
 ``COMMAND.FLUSH`` ends every queued entry that has not been accepted as
-``SKIPPED``. Flushed entries keep their queue places until their ends have
-passed the retry engine, so a push right after flushing a full queue can be
-refused while a message is in progress. ``APER_STATUS`` counts the entries
-that are queued and not flushed, including a head that is accepted and has
-not started.
+``SKIPPED``. ``APER_STATUS`` counts the entries that are queued and not
+flushed, including a head that is accepted and has not started. A flush
+frees the places of the entries it ends at once, so in the next cycle
+``APER_STATUS`` is 0, or 1 while an accepted head waits for its start, and
+the host can push ``16 - APER_STATUS`` entries without a refusal, even while
+a message is in progress, when no end of an earlier flush is still owed.
+
+Every flushed entry ends exactly once, as ``SKIPPED``. The flushed entries
+still pass the retry engine one at a time, so their ends come in queue order
+after the end of the accepted head that the flush spared, and before the end
+of any entry pushed after the flush. A flushed entry that waits for its end
+uses one of 32 places that the queued entries and the flushed entries share.
+A push is refused with SLVERR when 16 entries are queued, or when the queued
+entries and the flushed entries that wait for their ends fill the 32 places.
+The second case arises only when a flush comes before the ends of an earlier
+flush have passed the retry engine.
 
 Event log
 ---------

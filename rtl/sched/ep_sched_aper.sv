@@ -38,18 +38,21 @@ module ep_sched_aper
 
   `include "ep_assert.svh"
 
-  localparam int unsigned QueuePtrW = $clog2(AperDepth);
   localparam int unsigned FitSumW = FitW;
 
   // queue
-  desc_index_t [AperDepth-1:0] entries_q;
-  logic [AperDepth-1:0] flushed_q;
-  logic [AperDepth-1:0] flushed_d;
-  logic [QueuePtrW-1:0] head_ptr_q;
-  logic [AperCountW-1:0] count_q;
-  logic [QueuePtrW-1:0] tail_ptr;
-  logic [AperCountW-1:0] flushed_count;
-  logic [QueuePtrW-1:0] distance[AperDepth];
+  desc_index_t [AperPlaces-1:0] entries_q;
+  logic [AperPlacePtrW-1:0] head_ptr_q;
+  logic [AperCountW-1:0] queued_q;
+  logic [AperCountW-1:0] queued_d;
+  logic [AperPlaceW-1:0] owed_q;
+  logic [AperPlaceW-1:0] owed_d;
+  logic kept_q;
+  logic kept_d;
+  logic [AperPlaceW-1:0] held;
+  logic [AperPlacePtrW-1:0] tail_ptr;
+  logic head_flushed;
+  logic head_spared;
   logic push;
 
   // head
@@ -76,43 +79,64 @@ module ep_sched_aper
   logic [GapW:0] release_left;
   logic [GapW:0] lead;
 
-  assign tail_ptr = head_ptr_q + QueuePtrW'(count_q);
-  assign push_ready_o = (count_q < AperCountW'(AperDepth));
+  // the head is the oldest entry, flushed or not
+  assign held = owed_q + AperPlaceW'(queued_q);
+  assign tail_ptr = head_ptr_q + AperPlacePtrW'(held);
+  assign push_ready_o = (queued_q < AperCountW'(AperDepth)) && (held < AperPlaceW'(AperPlaces));
   assign push = push_valid_i && push_ready_o;
+  assign head_flushed = !kept_q && (owed_q != '0);
+  assign head_spared = !head_flushed && (queued_q != '0) && (head_state_q == HEAD_FLIGHT);
 
-  // flush marks every entry not yet accepted
+  // a flush turns every queued entry into an owed skip end at once, except
+  // an accepted head, which stays queued in front of the owed entries
   always_comb begin
-    flushed_d = flushed_q;
-    for (int unsigned slot = 0; slot < AperDepth; slot++) begin
-      distance[slot] = QueuePtrW'(slot) - head_ptr_q;
-      if (flush_i && (AperCountW'(distance[slot]) < count_q) &&
-          !((distance[slot] == '0) && (head_state_q == HEAD_FLIGHT))) begin
-        flushed_d[slot] = 1'b1;
+    queued_d = queued_q;
+    owed_d   = owed_q;
+    kept_d   = kept_q;
+
+    if (flush_i) begin
+      if (head_spared) begin
+        owed_d   = held - AperPlaceW'(1);
+        queued_d = AperCountW'(1);
+        kept_d   = (held != AperPlaceW'(1));
+      end else begin
+        owed_d   = held;
+        queued_d = '0;
+        kept_d   = 1'b0;
       end
     end
+
     if (head_pop_i) begin
-      flushed_d[head_ptr_q] = 1'b0;
+      if (kept_d || (owed_d == '0)) begin
+        queued_d = queued_d - AperCountW'(1);
+      end else begin
+        owed_d = owed_d - AperPlaceW'(1);
+      end
+      kept_d = 1'b0;
     end
+
     if (push) begin
-      flushed_d[tail_ptr] = 1'b0;
+      queued_d = queued_d + AperCountW'(1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entries_q <= '0;
-      flushed_q <= '0;
       head_ptr_q <= '0;
-      count_q <= '0;
+      queued_q <= '0;
+      owed_q <= '0;
+      kept_q <= 1'b0;
     end else begin
       if (push) begin
         entries_q[tail_ptr] <= push_index_i;
       end
-      flushed_q <= flushed_d;
       if (head_pop_i) begin
-        head_ptr_q <= head_ptr_q + QueuePtrW'(1);
+        head_ptr_q <= head_ptr_q + AperPlacePtrW'(1);
       end
-      count_q <= count_q + AperCountW'(push) - AperCountW'(head_pop_i);
+      queued_q <= queued_d;
+      owed_q   <= owed_d;
+      kept_q   <= kept_d;
     end
   end
 
@@ -130,7 +154,7 @@ module ep_sched_aper
     head_state_d = head_state_q;
     unique case (head_state_q)
       HEAD_EMPTY: begin
-        if (count_q != '0) begin
+        if (held != '0) begin
           head_state_d = HEAD_FETCH;
         end
       end
@@ -176,7 +200,7 @@ module ep_sched_aper
     wait_ticks_d = wait_ticks_q;
     if (head_pop_i || head_fly_i) begin
       wait_ticks_d = '0;
-    end else if (tick_i && running_i && aper_enable_i && head_waiting && !flushed_q[head_ptr_q] &&
+    end else if (tick_i && running_i && aper_enable_i && head_waiting && !head_flushed &&
                  (wait_ticks_q != '1)) begin
       wait_ticks_d = wait_ticks_q + MinorCountW'(1);
     end
@@ -204,7 +228,7 @@ module ep_sched_aper
   always_comb begin
     head_kind_o = OFFER_RUN;
     head_outcome_o = OUT_OK;
-    if (flushed_q[head_ptr_q]) begin
+    if (head_flushed) begin
       head_kind_o = OFFER_SKIP;
       head_outcome_o = OUT_SKIPPED;
     end else if (running_i && never_fits) begin
@@ -243,7 +267,7 @@ module ep_sched_aper
   always_comb begin
     head_go_o = 1'b0;
     if (head_state_q == HEAD_READY) begin
-      if (flushed_q[head_ptr_q]) begin
+      if (head_flushed) begin
         head_go_o = !running_i || fits_q;
       end else if (!aper_enable_i || (enable_i && !running_i)) begin
         head_go_o = 1'b0;
@@ -255,38 +279,51 @@ module ep_sched_aper
     end
   end
 
-  // flushed entries waiting for their skip are no longer queued
-  always_comb begin
-    flushed_count = '0;
-    for (int unsigned slot = 0; slot < AperDepth; slot++) begin
-      flushed_count = flushed_count + AperCountW'(flushed_q[slot]);
-    end
-  end
-
-  assign count_o = count_q - flushed_count;
+  assign count_o = queued_q;
   assign head_fetch_o = (head_state_q == HEAD_FETCH);
   assign head_index_o = entries_q[head_ptr_q];
   assign head_snap_o = head_snap_q;
-  assign head_flushed_o = flushed_q[head_ptr_q];
+  assign head_flushed_o = head_flushed;
   assign head_fits_o = fits_q;
 
   // head still being captured or checked
-  assign head_pending_o = aper_enable_i && running_i && (count_q != '0) &&
+  assign head_pending_o = aper_enable_i && running_i && (held != '0) &&
       ((head_state_q inside {HEAD_EMPTY, HEAD_FETCH, HEAD_SPAN}) ||
        ((head_state_q == HEAD_READY) && (settle_q != 2'd2)));
 
-  `EP_ASSERT(FlushedWithinQueue_A, flushed_count <= count_q)
-  `EP_ASSERT(QueueNotOver_A, count_q <= AperCountW'(AperDepth))
+  // queue places and owed skip ends
+  `EP_ASSERT(QueuedNotOver_A, queued_q <= AperCountW'(AperDepth))
+  `EP_ASSERT(PlacesNotOver_A, held <= AperPlaceW'(AperPlaces))
+  `EP_ASSERT(
+      KeptBeforeOwed_A,
+      kept_q |-> (owed_q != '0) && (queued_q != '0) && (head_state_q inside {HEAD_READY, HEAD_OFFERED, HEAD_FLIGHT}))
+  `EP_ASSERT(FlushFreesQueue_A, flush_i && !head_spared && !push |=> (queued_q == '0))
+  `EP_ASSERT(
+      FlushSparesFlight_A,
+      flush_i && head_spared && !head_pop_i && !push |=> (queued_q == AperCountW'(1)) && kept_q == (owed_q != '0))
+  `EP_ASSERT(FlushReturnsDepth_A, flush_i && (owed_q == '0) |=> push_ready_o)
+  `EP_ASSERT(FlushKeepsPlaces_A, flush_i && !head_pop_i && !push |=> $stable(held))
+  `EP_ASSERT(OwedDrainsByPop_A, !flush_i && !(head_pop_i && head_flushed) |=> owed_q == $past
+                                (owed_q))
+  `EP_ASSERT(OwedPopCounted_A, !flush_i && head_pop_i && head_flushed |=> owed_q == $past(owed_q)
+                               - AperPlaceW'(1))
+  `EP_ASSERT(OwedOfferedAsSkip_A, head_go_o && head_flushed |-> (head_kind_o == OFFER_SKIP))
+
+  // head handshake
   `EP_ASSERT(NoPushWhenFull_A, push_valid_i |-> push_ready_o)
   `EP_ASSERT(PopOnlyHead_A, head_pop_i |-> (head_state_q inside {HEAD_OFFERED, HEAD_FLIGHT}))
   `EP_ASSERT(ReturnOnlyFlight_A, head_return_i |-> (head_state_q == HEAD_FLIGHT))
   `EP_ASSERT(FlyOnlyOffered_A, head_fly_i |-> (head_state_q == HEAD_OFFERED))
   `EP_ASSERT(TakeOnlyReady_A, head_take_i |-> head_go_o)
-  `EP_ASSERT(HeadNeedsEntry_A, (head_state_q != HEAD_EMPTY) |-> (count_q != '0))
+  `EP_ASSERT(HeadNeedsEntry_A, (head_state_q != HEAD_EMPTY) |-> (held != '0))
   `EP_ASSERT(CaptureOnlyFetch_A, capture_valid_i |-> (head_state_q == HEAD_FETCH))
-  `EP_ASSERT_KNOWN(CountKnown_A, count_q)
-  `EP_COVER(QueueFull_C, !push_ready_o)
-  `EP_COVER(FlushWithFlight_C, flush_i && (head_state_q == HEAD_FLIGHT) && (count_q > 1))
+  `EP_ASSERT_KNOWN(QueuedKnown_A, queued_q)
+  `EP_ASSERT_KNOWN(OwedKnown_A, owed_q)
+  `EP_COVER(QueueFull_C, queued_q == AperCountW'(AperDepth))
+  `EP_COVER(FlushFullQueue_C, flush_i && (queued_q == AperCountW'(AperDepth)))
+  `EP_COVER(PushWhileOwed_C, push && head_flushed)
+  `EP_COVER(PlacesFull_C, !push_ready_o && (queued_q < AperCountW'(AperDepth)))
+  `EP_COVER(FlushWithFlight_C, flush_i && head_spared && (queued_q > 1))
   `EP_COVER(NeverFits_C, head_go_o && (head_outcome_o == OUT_NEVER_FITS))
   `EP_COVER(FitTimeout_C, head_go_o && (head_outcome_o == OUT_FIT_TIMEOUT))
   `EP_COVER(ReturnedToHead_C, head_return_i)

@@ -11,6 +11,12 @@ package ep_sched_pkg;
   localparam int unsigned FitLeadMin = 8;
   localparam int unsigned SpanW = DurationW;
 
+  // aperiodic queue storage: the queued entries and, ahead of them, the
+  // flushed entries that still owe their skip end
+  localparam int unsigned AperPlaces = 2 * AperDepth;
+  localparam int unsigned AperPlacePtrW = $clog2(AperPlaces);
+  localparam int unsigned AperPlaceW = $clog2(AperPlaces + 1);
+
   typedef logic [EpochW-1:0] epoch_t;
   typedef logic [ListPtrW-1:0] list_ptr_t;
 
