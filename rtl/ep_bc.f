@@ -1,6 +1,5 @@
 pkg/ep_pkg.sv
 pkg/ep_reg_pkg.sv
-pkg/ep_sim_pkg.sv
 lib/ep_sync_2ff.sv
 lib/ep_rst_sync.sv
 lib/ep_sram_2048x64.sv

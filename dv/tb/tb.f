@@ -1,3 +1,4 @@
 -I ../../rtl/pkg
 -F ../../rtl/ep_bc.f
+tb_ep_assert_enable.sv
 tb_ep_bc.sv

@@ -35,6 +35,12 @@ module tb_ep_bc
   end
 `endif
 
+  // assertions on after the first reset
+  tb_ep_assert_enable u_assert_enable (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // chip time base
   chip_time_t chip_time;
   chip_time_t time_start;

@@ -30,6 +30,12 @@ module tb_ep_bc4
   end
 `endif
 
+  // assertions on after the first reset
+  tb_ep_assert_enable u_assert_enable (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // chip time base shared by the four blocks
   chip_time_t chip_time;
   chip_time_t time_start;

@@ -19,16 +19,4 @@ module ep_rst_sync (
 
   assign rst_no = sync_q;
 
-`ifndef SYNTHESIS
-  always_ff @(posedge clk_i) begin
-    if (sync_q == 1'b0) begin
-      if (ep_sim_pkg::reset_key == ep_sim_pkg::ResetHeldKey) begin
-        ep_sim_pkg::reset_key <= ep_sim_pkg::ResetSeenKey;
-      end else if (ep_sim_pkg::reset_key != ep_sim_pkg::ResetSeenKey) begin
-        ep_sim_pkg::reset_key <= ep_sim_pkg::ResetHeldKey;
-      end
-    end
-  end
-`endif
-
 endmodule
