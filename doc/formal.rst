@@ -86,20 +86,22 @@ enc_start_not_early       encoder    a scheduled start is never before its    pr
 enc_start_on_time         encoder    an armed first word starts in the cycle  proved, k = 8
                                      its target, the gap and an idle
                                      transmitter allow, unless held
-aper_count_bound          queue      at most 16 entries, ``APER_STATUS`` not  proved, k = 4
-                                     above them
+aper_count_bound          queue      at most 16 entries queued and 32 places  proved, k = 4
+                                     held, ``APER_STATUS`` not above them
 aper_status_count         queue      ``APER_STATUS`` counts the entries not   proved, k = 4
                                      ended by a flush
 aper_no_pop_empty         queue      no pop from an empty queue               proved, k = 4
+aper_flush_frees          queue      a push is taken in the cycle after a     proved, k = 4
+                                     flush that found no skip end owed
 aper_entry_kept           queue      an entry stays queued until its pop      proved, k = 4
 aper_entry_order          queue      an entry reaches the head in push order  proved, k = 4
                                      with its own index
 aper_entry_flush          queue      an entry is a skip exactly when a flush  proved, k = 4
                                      came after its push while it was not
                                      accepted
-aper_full_refused         queue      a push is refused only when all 16       proved, k = 4
-                                     places are taken, flushed entries that
-                                     wait for their skip included
+aper_full_refused         queue      a push is refused only when 16 entries   proved, k = 4
+                                     are queued or when they and the flushed
+                                     entries owed a skip fill all 32 places
 arb_one_grant             arbiter    at most one grant per cycle              proved, k = 4
 arb_grant_to_requester    arbiter    a grant only to a requester              proved, k = 4
 arb_no_idle               arbiter    a cycle with a request grants one        proved, k = 4
@@ -136,10 +138,12 @@ log_drop_counted          log writer every drop counts once in                pr
 ========================= ========== ======================================== =================
 
 ``aper_full_refused`` is checked in its own task (``aper_full``) with the
-queue's other lemmas. It follows the interface specification, by which
-flushed entries keep their queue places until their ends have passed the
-retry engine. An earlier form of the property counted only unflushed entries
-and failed on 13 pushes behind an accepted head, a flush and 4 more pushes.
+queue's other lemmas. It follows the interface specification, by which a
+flush frees the places of the entries it ends while their skip ends still
+pass the retry engine, in up to 32 places shared with the queued entries.
+The cover task does not reach a wrap of that ring within its 40 clocks,
+because a wrap needs 33 pushes. The wrap is reached by the concurrent twins
+below ("ring wraps").
 
 Concurrent twins
 ----------------

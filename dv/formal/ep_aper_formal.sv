@@ -41,9 +41,12 @@ module ep_aper_formal
   logic head_fits;
   logic head_pending;
 
-  logic [AperCountW-1:0] count_model;
+  logic [AperPlaceW-1:0] count_model;
   logic [AperCountW-1:0] queued_model;
-  logic [AperCountW-1:0] ahead;
+  logic [AperPlaceW-1:0] owed_model;
+  logic [AperPlaceW-1:0] ahead;
+  logic flushed_clear_q;
+  logic flushed_full_q;
   desc_index_t tracked_index;
   logic tracked_flushed;
   logic at_head;
@@ -107,6 +110,19 @@ module ep_aper_formal
   );
 
   assign at_head = tracking_o && (ahead == '0);
+  assign owed_model = count_model - AperPlaceW'(queued_model);
+
+  // a flush with no skip end owed from an earlier one, and a flush of a
+  // full queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_clear_q <= 1'b0;
+      flushed_full_q  <= 1'b0;
+    end else begin
+      flushed_clear_q <= flush_i && (owed_model == '0);
+      flushed_full_q  <= flush_i && (queued_model == AperCountW'(AperDepth));
+    end
+  end
 
 `ifdef FORMAL
 
@@ -127,21 +143,28 @@ module ep_aper_formal
     end
   end
 
-  // queue size; flushed entries waiting for their skip still hold a slot
-  // but are no longer counted as queued
+  // queue size; flushed entries that owe their skip end hold a place but
+  // are no longer counted as queued
   aper_count_bound :
   assert property (@(posedge clk_i)
-      !rst_ni || ((count_model <= AperCountW'(AperDepth)) && (count <= count_model)));
+      !rst_ni || ((count_model <= AperPlaceW'(AperPlaces)) &&
+                  (count <= AperCountW'(AperDepth)) &&
+                  (AperPlaceW'(count) <= count_model)));
   aper_status_count :
   assert property (@(posedge clk_i) !rst_ni || (count == queued_model));
   aper_no_pop_empty :
   assert property (@(posedge clk_i) !(rst_ni && head_pop_i) || (count_model != '0));
+  // a push is taken in the cycle after a flush when no skip end was owed
+  // before it (interface specification, aperiodic messages)
+  aper_flush_frees :
+  assert property (@(posedge clk_i) !(rst_ni && flushed_clear_q) || push_ready_o);
 `ifdef APER_FULL
-  // a push is refused only when all 16 places are taken, flushed entries
-  // that wait for their skip included (interface specification, aperiodic messages)
+  // a push is refused only when 16 entries are queued, or when the queued
+  // entries and the owed skip ends fill all 32 places
   aper_full_refused :
   assert property (@(posedge clk_i)
-      !rst_ni || (push_ready_o == (count_model < AperCountW'(AperDepth))));
+      !rst_ni || (push_ready_o == ((queued_model < AperCountW'(AperDepth)) &&
+                                   (count_model < AperPlaceW'(AperPlaces)))));
 `endif
 
   // the followed entry stays queued, comes to the head in push order with
@@ -158,46 +181,37 @@ module ep_aper_formal
 
   aper_full_seen :
   cover property (@(posedge clk_i) rst_ni && !push_ready_o);
+  aper_refill_seen :
+  cover property (@(posedge clk_i) rst_ni && flushed_full_q && push_valid_i && push_ready_o);
   aper_order_seen :
   cover property (@(posedge clk_i) rst_ni && at_head && head_pop_i && (ahead == '0)
-      && (count_model > AperCountW'(1)));
+      && (count_model > AperPlaceW'(1)));
   aper_flush_seen :
   cover property (@(posedge clk_i) rst_ni && at_head && head_take_i && tracked_flushed);
 
   // inductive strengthening on the queue's own state
-  logic [$clog2(AperDepth)-1:0] tracked_slot;
-  assign tracked_slot = u_aper.head_ptr_q + ahead[$clog2(AperDepth)-1:0];
-
-  aper_wrap_seen :
-  cover property (@(posedge clk_i)
-      rst_ni && tracking_o && (u_aper.head_ptr_q != '0) && (tracked_slot < u_aper.head_ptr_q));
+  logic [AperPlacePtrW-1:0] tracked_slot;
+  logic tracked_owed;
+  assign tracked_slot = u_aper.head_ptr_q + ahead[AperPlacePtrW-1:0];
+  assign tracked_owed = u_aper.kept_q ? ((ahead != '0) && (ahead <= u_aper.owed_q)) :
+      (ahead < u_aper.owed_q);
 
   aper_head_state :
   assert property (@(posedge clk_i)
       !rst_ni || ((offered_o == (u_aper.head_state_q == HEAD_OFFERED)) &&
                   (flight_o == (u_aper.head_state_q == HEAD_FLIGHT)) &&
                   ((u_aper.head_state_q == HEAD_EMPTY) || (count_model != '0)) &&
-                  (count_model == u_aper.count_q)));
-  logic outside_clear;
-  logic [$clog2(AperDepth)-1:0] distance;
-
-  always_comb begin
-    outside_clear = 1'b1;
-    for (int unsigned slot = 0; slot < AperDepth; slot++) begin
-      distance = ($clog2(AperDepth))'(slot) - u_aper.head_ptr_q;
-      if ((AperCountW'(distance) >= u_aper.count_q) && u_aper.flushed_q[slot]) begin
-        outside_clear = 1'b0;
-      end
-    end
-  end
-
-  aper_flushed_inside :
-  assert property (@(posedge clk_i) !rst_ni || outside_clear);
+                  (owed_model == u_aper.owed_q) &&
+                  (queued_model == u_aper.queued_q)));
+  aper_kept_head :
+  assert property (@(posedge clk_i)
+      !(rst_ni && u_aper.kept_q) || ((u_aper.owed_q != '0) && (u_aper.queued_q != '0) &&
+                                     (u_aper.head_state_q inside {HEAD_READY, HEAD_OFFERED, HEAD_FLIGHT})));
 
   aper_tracked_slot :
   assert property (@(posedge clk_i)
       !(rst_ni && tracking_o) || ((u_aper.entries_q[tracked_slot] == tracked_index) &&
-                                  (u_aper.flushed_q[tracked_slot] == tracked_flushed)));
+                                  (tracked_owed == tracked_flushed)));
 
 `else
 

@@ -1,5 +1,6 @@
 module ep_aper_observer
   import ep_pkg::*;
+  import ep_sched_pkg::*;
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -15,10 +16,10 @@ module ep_aper_observer
     input  logic                         pick_i,
     output logic                         offered_o,
     output logic                         flight_o,
-    output logic        [AperCountW-1:0] count_o,
+    output logic        [AperPlaceW-1:0] count_o,
     output logic        [AperCountW-1:0] queued_o,
     output logic                         tracking_o,
-    output logic        [AperCountW-1:0] ahead_o,
+    output logic        [AperPlaceW-1:0] ahead_o,
     output desc_index_t                  index_o,
     output logic                         flushed_o
 );
@@ -26,12 +27,12 @@ module ep_aper_observer
   logic push;
   logic offered_q;
   logic flight_q;
-  logic [AperCountW-1:0] count_q;
+  logic [AperPlaceW-1:0] count_q;
   logic [AperCountW-1:0] queued_q;
   logic [AperCountW-1:0] queued_kept;
   logic head_kept;
   logic tracking_q;
-  logic [AperCountW-1:0] ahead_q;
+  logic [AperPlaceW-1:0] ahead_q;
   desc_index_t index_q;
   logic flushed_q;
   logic at_head;
@@ -66,21 +67,21 @@ module ep_aper_observer
         flight_q <= 1'b0;
       end
 
-      count_q  <= count_q + AperCountW'(push) - AperCountW'(head_pop_i);
+      count_q  <= count_q + AperPlaceW'(push) - AperPlaceW'(head_pop_i);
       queued_q <= queued_kept + AperCountW'(push) - AperCountW'(head_pop_i && head_kept);
 
       // one entry followed from its push to its pop
       if (tracking_q) begin
         if (head_pop_i) begin
           tracking_q <= !at_head;
-          ahead_q <= ahead_q - AperCountW'(!at_head);
+          ahead_q <= ahead_q - AperPlaceW'(!at_head);
         end
         if (flush_i && !(at_head && flight_q)) begin
           flushed_q <= 1'b1;
         end
       end else if (push && pick_i) begin
         tracking_q <= 1'b1;
-        ahead_q <= count_q - AperCountW'(head_pop_i);
+        ahead_q <= count_q - AperPlaceW'(head_pop_i);
         index_q <= push_index_i;
         flushed_q <= 1'b0;
       end
