@@ -11,6 +11,15 @@ FIT_LEAD = 8
 # of the moment the block may take the message
 ARM_SLACK = 64
 
+# places shared by queued entries and flushed entries whose ends have not
+# passed the retry engine
+SHARED_PLACES = 32
+
+# the most clocks the retry engine may spend on one owed flushed end before
+# it takes the next; the specification gives no figure, so this is the
+# model's allowance
+END_PASS = 16
+
 
 @dataclass
 class Head:
@@ -24,8 +33,9 @@ class Head:
 
 class FrameModel(Model):
     """The reference model with the frame scheduler around it: frames started
-    by ticks, the aperiodic queue with its fit check, flushes, an ENABLE clear
-    and register changes that apply from the next capture.
+    by ticks, the aperiodic queue with its fit check, flushes that free the
+    queue's places at once, an ENABLE clear and register changes that apply
+    from the next capture.
 
     The engine takes one message at a time. Whenever it is free, a captured
     aperiodic head runs if it fits before the next scheduled start, and the
@@ -40,6 +50,10 @@ class FrameModel(Model):
         self.changes = sorted(((time, new.effective()) for time, new in changes), key=lambda item: item[0])
         self.queue = []
         self.queue_events = []
+        self.push_results = []
+        self.lengths = []
+        self.accepted_heads = []
+        self.flushed = []
         self.free = 0
         self.arm_slack = 0
         self.gap_slack = 0
@@ -143,18 +157,44 @@ class FrameModel(Model):
         self.queue_events.append((time, "flush", None))
 
     def deliver(self, until):
-        """Queue writes up to `until`, in order; a flush ends every entry
-        queued before it."""
+        """Queue writes up to `until`, in order. A flush ends every entry
+        queued before it and frees their places at once, although their ends
+        still wait for the engine. A push is refused when the queue is full,
+        or when the queued entries and the flushed ones whose ends are still
+        owed fill the shared places."""
         self.queue_events.sort(key=lambda item: item[0])
         while self.queue_events and self.queue_events[0][0] <= until:
             time, kind, index = self.queue_events.pop(0)
             if kind == "push":
-                self.queue.append(Head(index, time))
+                queued = len(self.queue) + self.waiting_heads(time)
+                owed = sum(1 for cause in self.flushed if self.passes_engine(cause) > time)
+                taken = queued < REGS.APER_DEPTH and queued + owed < SHARED_PLACES
+                self.push_results.append((time, index, taken))
+                if taken:
+                    self.queue.append(Head(index, time))
             else:
                 for head in self.queue:
                     self.skip(head.index, time, scheduled=False)
+                    self.flushed.append(time)
                 self.queue = []
+            self.note_length(time)
             self.capture_head(time)
+
+    def note_length(self, time):
+        self.lengths.append((time, len(self.queue)))
+
+    def waiting_heads(self, time):
+        """Accepted aperiodic heads that have not started by `time`."""
+        return sum(1 for accepted, start in self.accepted_heads if accepted <= time < start)
+
+    def queue_length(self, time):
+        """Entries queued at `time` as APER_STATUS counts them, a head that is
+        accepted and has not started included."""
+        length = 0
+        for when, count in sorted(self.lengths, key=lambda item: item[0]):
+            if when <= time:
+                length = count
+        return length + self.waiting_heads(time)
 
     def capture_head(self, time):
         """The head is captured once it reaches the head; while frames run,
@@ -169,6 +209,7 @@ class FrameModel(Model):
             head.judged = True
             if self.duration(head) + head.settings.gap > head.settings.minor_period:
                 self.queue.pop(0)
+                self.note_length(max(time, head.captured))
                 self.fail(head.index, NEVER_FITS, max(time, head.captured))
                 continue
             return
@@ -197,12 +238,26 @@ class FrameModel(Model):
         ended at its cause. The end of a message armed ahead is known only
         once the frames are run, so this waits until then."""
         for message, event in self.held_ends:
-            for accepted, end in self.engine_busy:
-                if accepted < message.cause < end:
-                    message.end = end
-                    event.cause = end
-                    break
+            message.end = event.cause = self.passes_engine(message.cause)
         self.held_ends = []
+
+    def passes_engine(self, cause):
+        """When an end decided at `cause` passes the engine, as far as the
+        messages run so far tell."""
+        for accepted, end in self.engine_busy:
+            if accepted < cause < end:
+                return end
+        return cause
+
+    def owed_delay(self, now):
+        """Clocks by which flushed ends still passing the engine can hold
+        back a head offered at `now`; they pass one at a time, in order."""
+        done = None
+        for passed in sorted(self.passes_engine(cause) for cause in self.flushed):
+            if passed > now:
+                break
+            done = max(passed, done if done is not None else passed) + END_PASS
+        return max(0, done - now) if done is not None else 0
 
     def fits(self, head, now, t0, limit):
         settings = head.settings
@@ -229,13 +284,16 @@ class FrameModel(Model):
                 self.free = hold[0] + 1
                 return None
         self.queue.pop(0)
+        self.note_length(now)
         self.armed_at = None
         message = Message(head.index, self.descriptor_at(head.index, head.captured), False)
         message.snapshot = settings
         message.accepted = now
-        self.arm_slack = ARM_SLACK
-        self.gap_slack = 0 if self.frames_running else FIT_LEAD
+        owed = self.owed_delay(now)
+        self.arm_slack = ARM_SLACK + owed
+        self.gap_slack = (0 if self.frames_running else FIT_LEAD) + (ARM_SLACK + owed if owed else 0)
         self.run(message, now, hold)
+        self.accepted_heads.append((now, message.attempts[0].start if message.attempts else message.end))
         self.capture_head(self.free)
         return message
 
@@ -247,6 +305,7 @@ class FrameModel(Model):
         head.ticks += 1
         if head.ticks >= self.settings_at(tick).minor_count:
             self.queue.pop(0)
+            self.note_length(tick)
             self.fail(head.index, FIT_TIMEOUT, tick)
             self.capture_head(tick)
 
