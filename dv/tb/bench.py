@@ -29,11 +29,30 @@ def start_clock():
         clock_task = clock.start()
 
 
+class BlockView:
+    """The one-block testbench top, whose host port, buses and checks sit in
+    its lane: a name the top holds comes from the top, so that writes to
+    rst_n reach the top's own net and not the lane's port, and any other
+    name from the lane."""
+
+    def __init__(self, top):
+        self._top = top
+        self._lane = top.u_lane
+
+    def __getattr__(self, name):
+        try:
+            return getattr(self._top, name)
+        except AttributeError:
+            return getattr(self._lane, name)
+
+
 class Bench:
     """The block with its clock, time base, sync generator, host and RTs."""
 
     def __init__(self, dut, seed=1, backpressure=None):
         start_clock()
+        if hasattr(dut, "u_lane"):
+            dut = BlockView(dut)
         self.dut = dut
         self.seed = seed
         self.random = random.Random(seed)

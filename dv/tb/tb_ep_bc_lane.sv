@@ -86,7 +86,8 @@ module tb_ep_bc_lane
       .sync_i         (sync)
   );
 
-  // remote terminal drivers, {p, n} per bus, as in the single-block testbench
+  // remote terminal drivers, {p, n} per bus; junk carries noise and words
+  // whose sync is broken, so it never counts as a response
   logic [1:0] rt_a;
   logic [1:0] rt_b;
   logic [1:0] junk_a;
@@ -99,6 +100,7 @@ module tb_ep_bc_lane
     junk_b = '0;
   end
 
+  // bus lines and the views cocotb waits on
   logic [1:0] line_a;
   logic [1:0] line_b;
   logic [2:0] pins_a;
@@ -109,10 +111,12 @@ module tb_ep_bc_lane
   assign pins_a = {tx_inh[0], tx_p[0], tx_n[0]};
   assign pins_b = {tx_inh[1], tx_p[1], tx_n[1]};
 
-  // transceiver delay
+  // transceiver delay, transport so that every edge survives
   logic [1:0] resp_pins;
 
 `ifdef VERILATOR
+  // whole clocks of delay line instead, so an edge that comes less than the
+  // leftover 3.125 ns before a clock edge reaches the decoder one clock early
   localparam int unsigned ClockPs = 15_625;
   localparam int unsigned XcvrDelayClks = XcvrDelayPs / ClockPs;
 
@@ -156,8 +160,10 @@ module tb_ep_bc_lane
   always @(rt_b) resp_pins[1] <= #(XcvrDelayPs * 1ps) |rt_b;
 `endif
 
-  // invariant 1 at the pins, with the 6-clock input latency of the
-  // interface specification
+  // invariant 1 at the pins: a response is arriving once its first edge has
+  // been at the pins for the decoder input latency of the interface
+  // specification, kept here rather than taken from the package so that the
+  // check does not follow a change of the design
   localparam int unsigned ArrivingClks = 6;
 
   logic checking;
@@ -195,6 +201,7 @@ module tb_ep_bc_lane
 
   `EP_ASSERT(a_one_bus_at_a_time, tx_inh[0] || tx_inh[1], clk, checking)
 
+  // counted for cocotb, which reads the tally at the end of every test
   always @(posedge clk) begin
     if (checking && ((!tx_inh[0] && !tx_inh[1]) || (start != '0 && arriving))) begin
       violations <= violations + 1;
