@@ -2,6 +2,7 @@ from dataclasses import replace
 
 import cocotb
 
+from axi import OKAY, SLVERR
 from bench import start_log_reader
 from frames import (check_run, finish, good_rts, inject_status, open_scenario, plain, predict, rng_for, settle,
                     span, start_deviations, verify)
@@ -389,3 +390,352 @@ async def head_that_fits_no_gap_times_out(dut):
     checker.equal([(m.index, m.cause) for m in timeouts], [(4, scenario.ticks[3]), (5, scenario.ticks[6])],
                   "model: FIT_TIMEOUT decided at the third tick after each capture")
     checker.check()
+
+
+# flushes that free the queue's places
+
+LONG_OFFSET = 2000
+LONG_WORDS = 32
+QUEUE_AT = 6000
+FLUSH = ("flush",)
+STATUS = ("status",)
+END_CODES = (REGS.EV_END_COMPLETED, REGS.EV_END_FAILED, REGS.EV_END_SKIPPED)
+
+
+def pushes(indices):
+    return [("push", index) for index in indices]
+
+
+def queue_descriptor(scenario, index):
+    """A BC-RT of one to four words; the pair of RT and word count differs for
+    every index below 116, so each entry shows on the bus by its command."""
+    return plain(scenario, 1 + index % 29, 1 + index % 4, bus=index & 1, log_success=True)
+
+
+async def queue_steps(scenario, steps):
+    """Pushes, flushes, APER_STATUS reads and waits for a frame time, one
+    after the other; returns (kind, time, index, response or value) of each."""
+    host = scenario.host
+    axi = scenario.bench.axi
+    seen = []
+    for step in steps:
+        if step[0] == "push":
+            response = await host.reg_write(REGS.APER_PUSH, step[1], expect=None)
+            seen.append(("push", axi.last_write_time, step[1], response))
+        elif step[0] == "flush":
+            await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
+            seen.append(("flush", axi.last_write_time, None, None))
+        elif step[0] == "wait":
+            await scenario.bench.wait_until(scenario.ticks[0] + step[1])
+            seen.append(("wait", scenario.bench.now(), None, None))
+        else:
+            value = await host.reg_read(REGS.APER_STATUS)
+            seen.append(("status", scenario.bench.now(), None, value))
+    return seen
+
+
+def feed(model, seen):
+    for kind, time, index, _ in seen:
+        if kind == "push":
+            model.push(time, index)
+        elif kind == "flush":
+            model.flush(time)
+
+
+def check_queue(checker, model, seen):
+    """Push responses and APER_STATUS against the model."""
+    taken = {time: result for time, _, result in model.push_results}
+    for kind, time, index, value in seen:
+        if kind == "push":
+            if checker.expect(time in taken, f"model: push of {index} at {time} never delivered"):
+                checker.equal(value, OKAY if taken[time] else SLVERR, f"push of {index} at {time}: response")
+        elif kind == "status":
+            checker.equal(value, model.queue_length(time), f"APER_STATUS at {time}")
+
+
+def check_end_order(checker, model, entries):
+    predicted = [(event.code, event.index) for event in model.expected_events() if event.code in END_CODES]
+    logged = [(entry.code, entry.index) for entry in entries if entry.code in END_CODES]
+    checker.equal(logged, predicted, "end records in log order")
+
+
+def bus_order(scenario):
+    commands = {descriptor.command1: index for index, descriptor in scenario.descriptors.items()}
+    return [commands.get(item.words[0].data) for _, _, item in scenario.bench.starts() if item.words]
+
+
+def end_records(entries):
+    """(index, code) of every end record in the log, in order."""
+    return [(entry.index, entry.code) for entry in entries if entry.code in END_CODES]
+
+
+async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words=LONG_WORDS, queue_at=QUEUE_AT,
+                         frames=1):
+    """Minor frames that each hold one fixed BC-RT to RT 30, and the queue
+    steps from frame time `queue_at` of the first on; every step before the
+    first wait must be answered before the first fixed message has left the
+    engine."""
+    rng = rng_for(31)
+    bench, scenario = await open_scenario(dut, name, minor_period=200_000, minor_count=frames)
+    good_rts(scenario, rng)
+    scenario.add(1, plain(scenario, 30, fixed_words, log_success=True))
+    for index in sorted({step[1] for step in steps if step[0] == "push"}):
+        scenario.add(index, queue_descriptor(scenario, index))
+    for minor in range(frames):
+        scenario.schedule(minor, 1, fixed_offset)
+    await scenario.load()
+    await scenario.begin(frames, aperiodic=True)
+    await bench.wait_until(scenario.ticks[0] + queue_at)
+    seen = await queue_steps(scenario, steps)
+    await finish(scenario)
+    await scenario.collect()
+    model = predict(scenario)
+    feed(model, seen)
+    model.run_schedule(scenario.lists, scenario.ticks, scenario.frames)
+    checker = scenario.checker
+    fixed = [message for message in model.messages if message.index == 1]
+    waits = [number for number, item in enumerate(seen) if item[0] == "wait"]
+    last = seen[waits[0] - 1 if waits else -1][1]
+    if checker.expect(len(fixed) == frames and fixed[0].attempts, "model: the fixed message runs once a frame"):
+        checker.expect(last < fixed[0].end, f"the queue steps ended at {last}, after the fixed message ended at"
+                                            f" {fixed[0].end}")
+    return scenario, model, seen
+
+
+async def judge(scenario, model, seen, **options):
+    """The queue and the end order against the model, then the whole run."""
+    checker = scenario.checker
+    check_queue(checker, model, seen)
+    check_end_order(checker, model, scenario.log.entries)
+    await verify(scenario, model, **options)
+    checker.check()
+
+
+async def predict_stopped(scenario, seen, served):
+    """Quiet buses, then the run with frames stopped predicted from the
+    queue steps, the queue being served from `served` on."""
+    await settle(scenario.bench)
+    scenario.ticks = []
+    scenario.frames = 0
+    await scenario.collect()
+    model = predict(scenario)
+    feed(model, seen)
+    model.run_unscheduled(served)
+    return model
+
+
+def responses(seen):
+    return [value for kind, _, _, value in seen if kind == "push"]
+
+
+def statuses(seen):
+    return [value for kind, _, _, value in seen if kind == "status"]
+
+
+def check_flushed_and_new(scenario, flushed, new, fixed=1):
+    """Each flushed push ends once as skipped with no attempt, then each new
+    push runs once, in push order, after the `fixed` fixed messages."""
+    checker = scenario.checker
+    entries = scenario.log.entries
+    skipped = [index for index, code in end_records(entries) if code == REGS.EV_END_SKIPPED]
+    completed = [index for index, code in end_records(entries) if code == REGS.EV_END_COMPLETED]
+    checker.equal(skipped, list(flushed), "END_SKIPPED records in order")
+    checker.equal(completed, [1] * fixed + list(new), "END_COMPLETED records in order")
+    checker.equal(bus_order(scenario), [1] * fixed + list(new), "descriptors on the bus in order")
+    counts = {}
+    for index in list(flushed) + list(new):
+        counts[index] = counts.get(index, 0) + 1
+    for index, count in sorted(counts.items()):
+        before = decode_result(scenario.first_rows[index])
+        after = decode_result(scenario.last_rows[index])
+        checker.equal((after["end_count"] - before["end_count"]) & 0xFF, count, f"descriptor {index}: ends")
+        checker.equal(after["outcome"], 0 if index in new else SKIPPED, f"descriptor {index}: last outcome")
+    counters = scenario.counters
+    checker.equal(counters["skipped"], len(flushed), "CNT_SKIPPED")
+    checker.equal(counters["completed"], fixed + len(new), "CNT_COMPLETED")
+
+
+@cocotb.test()
+async def flush_of_a_full_queue_during_a_long_message_frees_every_place(dut):
+    """Sixteen entries fill the queue while a 32-word BC-RT runs; a flush frees every place at once, so sixteen
+    pushes at once are all answered OKAY. The flushed entries end once each as skipped after the long message,
+    and the new ones run in order after them."""
+    flushed, new = range(10, 26), range(40, 56)
+    scenario, model, seen = await flush_in_frame(
+        dut, "flush_of_a_full_queue_during_a_long_message", pushes(flushed) + [STATUS, FLUSH, STATUS]
+        + pushes(new) + [STATUS])
+    checker = scenario.checker
+    checker.equal(responses(seen), [OKAY] * 32, "push responses")
+    checker.equal(statuses(seen), [16, 0, 16], "APER_STATUS when full, after the flush and after the pushes")
+    check_flushed_and_new(scenario, flushed, new)
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def flush_of_a_partly_full_queue_frees_every_place(dut):
+    """Five entries queued and flushed during a 32-word BC-RT; sixteen pushes are taken and a seventeenth
+    answers SLVERR."""
+    flushed, new = range(10, 15), range(40, 56)
+    scenario, model, seen = await flush_in_frame(
+        dut, "flush_of_a_partly_full_queue", pushes(flushed) + [STATUS, FLUSH, STATUS] + pushes(new)
+        + [STATUS] + pushes([60]) + [STATUS])
+    checker = scenario.checker
+    checker.equal(responses(seen), [OKAY] * 21 + [SLVERR], "push responses")
+    checker.equal(statuses(seen), [5, 0, 16, 16], "APER_STATUS")
+    check_flushed_and_new(scenario, flushed, new)
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def flush_with_a_fixed_entry_armed_frees_every_place(dut):
+    """Frames run and a one-word fixed BC-RT is armed for frame time 30000 when a full queue is flushed with
+    nothing on the bus; sixteen pushes are taken, the flushed ends follow the fixed message and the new entries
+    run after them in order."""
+    flushed, new = range(10, 26), range(40, 56)
+    scenario, model, seen = await flush_in_frame(
+        dut, "flush_with_a_fixed_entry_armed", pushes(flushed) + [STATUS, FLUSH, STATUS] + pushes(new)
+        + [STATUS], fixed_offset=30_000, fixed_words=1, queue_at=8000)
+    checker = scenario.checker
+    checker.equal(responses(seen), [OKAY] * 32, "push responses")
+    checker.equal(statuses(seen), [16, 0, 16], "APER_STATUS")
+    starts = scenario.bench.starts()
+    checker.expect(starts and starts[0][1] >= scenario.ticks[0] + 30_000 and seen[-1][1] < starts[0][1],
+                   "the queue steps must end before the fixed start, with nothing on the bus")
+    check_flushed_and_new(scenario, flushed, new)
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def pushes_after_a_flush_reuse_the_flushed_indices(dut):
+    """The sixteen pushes after the flush name the sixteen flushed descriptors again: each descriptor ends once
+    as skipped and then once as completed, in queue order."""
+    indices = range(10, 26)
+    scenario, model, seen = await flush_in_frame(
+        dut, "pushes_after_a_flush_reuse_the_flushed_indices", pushes(indices) + [FLUSH] + pushes(indices)
+        + [STATUS])
+    checker = scenario.checker
+    checker.equal(responses(seen), [OKAY] * 32, "push responses")
+    checker.equal(statuses(seen), [16], "APER_STATUS after the pushes")
+    check_flushed_and_new(scenario, indices, indices)
+    checker.equal([code for _, code in end_records(scenario.log.entries)],
+                  [REGS.EV_END_COMPLETED] + [REGS.EV_END_SKIPPED] * 16 + [REGS.EV_END_COMPLETED] * 16,
+                  "end record codes in order")
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def second_flush_right_after_the_first(dut):
+    """A full queue flushed twice back to back during a 32-word BC-RT, then refilled: every push is taken, the
+    flushed set ends once as skipped and the new set runs."""
+    flushed, new = range(10, 26), range(40, 56)
+    scenario, model, seen = await flush_in_frame(
+        dut, "second_flush_right_after_the_first", pushes(flushed) + [FLUSH, FLUSH, STATUS] + pushes(new)
+        + [STATUS])
+    checker = scenario.checker
+    checker.equal(responses(seen), [OKAY] * 32, "push responses")
+    checker.equal(statuses(seen), [0, 16], "APER_STATUS")
+    check_flushed_and_new(scenario, flushed, new)
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def flush_while_earlier_flushed_ends_are_owed(dut):
+    """During a 32-word BC-RT a full queue is flushed, refilled and flushed again, so 32 flushed ends are owed:
+    a third set of sixteen pushes is refused while they are owed and taken once the long message has ended. The
+    next frame's fixed entry is then armed, so the third set runs after it in the second frame."""
+    first, second, third = range(10, 26), range(40, 56), range(70, 86)
+    scenario, model, seen = await flush_in_frame(
+        dut, "flush_while_earlier_flushed_ends_are_owed", pushes(first) + [FLUSH] + pushes(second)
+        + [FLUSH, STATUS] + pushes(third) + [STATUS, ("wait", 50_000)] + pushes(third) + [STATUS], frames=2)
+    checker = scenario.checker
+    checker.equal(responses(seen), [OKAY] * 32 + [SLVERR] * 16 + [OKAY] * 16, "push responses")
+    checker.equal(statuses(seen), [0, 0, 16], "APER_STATUS")
+    check_flushed_and_new(scenario, list(first) + list(second), third, fixed=2)
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def flush_with_nothing_running_frees_every_place(dut):
+    """While the queue waits for frame 0 a full queue is flushed and refilled at once: the flushed ends are
+    recorded at once, sixteen pushes are taken and a seventeenth is refused, and once ENABLE is cleared the new
+    entries run in order."""
+    rng = rng_for(32)
+    flushed, new = range(10, 26), range(40, 56)
+    bench, scenario = await open_scenario(dut, "flush_with_nothing_running")
+    good_rts(scenario, rng)
+    for index in list(flushed) + list(new) + [60]:
+        scenario.add(index, queue_descriptor(scenario, index))
+    await scenario.load()
+    await scenario.program(start_time=bench.now() + (1 << 40))
+    scenario.reader = start_log_reader(bench, scenario.log)
+    await bench.enable(aperiodic=True)
+    host = scenario.host
+    checker = scenario.checker
+    seen = await queue_steps(scenario, pushes(flushed) + [STATUS, FLUSH, STATUS] + pushes(new) + [STATUS]
+                             + pushes([60]) + [STATUS])
+    await bench.sleep(2000)
+    early = await results(host, list(flushed) + list(new))
+    for index in list(flushed) + list(new):
+        before = decode_result(scenario.first_rows[index])
+        checker.equal((early[index]["end_count"] - before["end_count"]) & 0xFF, int(index in flushed),
+                      f"descriptor {index}: ends 2000 clocks after the flush")
+    checker.expect(not bench.starts(), "a queued entry reached the bus before ENABLE was cleared")
+    served = await bench.enable(aperiodic=True, on=False)
+    await bench.sleep(2000)
+    model = await predict_stopped(scenario, seen, served)
+    checker.equal(responses(seen), [OKAY] * 32 + [SLVERR], "push responses")
+    checker.equal(statuses(seen), [16, 0, 16, 16], "APER_STATUS")
+    entries = scenario.log.entries
+    checker.equal([index for index, code in end_records(entries) if code == REGS.EV_END_SKIPPED],
+                  list(flushed), "END_SKIPPED records in order")
+    checker.equal(bus_order(scenario), list(new), "descriptors on the bus in order")
+    await judge(scenario, model, seen, late=False)
+
+
+@cocotb.test()
+async def flush_spares_an_accepted_head_waiting_for_its_start(dut):
+    """Frames stopped and GAP 4000: a 32-word BC-RT runs, the next head is accepted at its end and waits out the
+    gap, and the fifteen entries behind it are flushed. The waiting head keeps its place, so fifteen pushes are
+    taken and the sixteenth is refused; it runs and ends before the flushed ends, and the new entries follow."""
+    rng = rng_for(33)
+    long_index, waiting, flushed, new = 1, 2, range(10, 25), range(40, 55)
+    bench, scenario = await open_scenario(dut, "flush_spares_an_accepted_head_waiting_for_its_start", gap=4000)
+    good_rts(scenario, rng)
+    scenario.add(long_index, plain(scenario, 30, LONG_WORDS, log_success=True))
+    for index in [waiting] + list(flushed) + list(new) + [60]:
+        scenario.add(index, queue_descriptor(scenario, index))
+    await scenario.load()
+    await scenario.program()
+    scenario.reader = start_log_reader(bench, scenario.log)
+    served = await bench.enable(aperiodic=True, on=False)
+    checker = scenario.checker
+    seen = await queue_steps(scenario, pushes([long_index]))
+    await bench.sleep(500)
+    seen += await queue_steps(scenario, pushes([waiting] + list(flushed)) + [STATUS])
+
+    # the status ends at most 1852 clocks after the long transmission, and the
+    # waiting head starts GAP after the status
+    for _ in range(100):
+        if bench.starts():
+            break
+        await bench.sleep(1000)
+    starts = bench.starts()
+    if not checker.expect(len(starts) == 1, f"{len(starts)} transmissions before the flush, expected the long one"):
+        checker.check()
+    await bench.wait_until(bench.timebase.cycle(starts[0][2].end_ps) + 3000)
+    seen += await queue_steps(scenario, [STATUS, FLUSH, STATUS] + pushes(new) + [STATUS] + pushes([60]) + [STATUS])
+    model = await predict_stopped(scenario, seen, served)
+
+    checker.equal(responses(seen), [OKAY] * 32 + [SLVERR], "push responses")
+    checker.equal(statuses(seen), [16, 16, 1, 16, 16], "APER_STATUS")
+    flush_time = next(time for kind, time, _, _ in seen if kind == "flush")
+    starts = bench.starts()
+    if checker.expect(len(starts) >= 2, "the waiting head never started"):
+        checker.expect(starts[0][2].end_ps < bench.timebase.ps(flush_time) and starts[1][1] > flush_time,
+                       "the flush must come after the long message and before the waiting head's start")
+    completed, skipped = REGS.EV_END_COMPLETED, REGS.EV_END_SKIPPED
+    checker.equal(end_records(scenario.log.entries),
+                  [(long_index, completed), (waiting, completed)] + [(index, skipped) for index in flushed]
+                  + [(index, completed) for index in new], "end records in order")
+    checker.equal(bus_order(scenario), [long_index, waiting] + list(new), "descriptors on the bus in order")
+    await judge(scenario, model, seen, late=False)
