@@ -470,11 +470,11 @@ def end_records(entries):
 
 
 async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words=LONG_WORDS, queue_at=QUEUE_AT,
-                         frames=1):
+                         frames=1, during=None):
     """Minor frames that each hold one fixed BC-RT to RT 30, and the queue
     steps from frame time `queue_at` of the first on; every step before the
     first wait must be answered before the first fixed message has left the
-    engine."""
+    engine. `during` runs beside the steps from the first tick on."""
     rng = rng_for(31)
     bench, scenario = await open_scenario(dut, name, minor_period=200_000, minor_count=frames)
     good_rts(scenario, rng)
@@ -485,8 +485,11 @@ async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words
         scenario.schedule(minor, 1, fixed_offset)
     await scenario.load()
     await scenario.begin(frames, aperiodic=True)
+    beside = cocotb.start_soon(during(scenario)) if during else None
     await bench.wait_until(scenario.ticks[0] + queue_at)
     seen = await queue_steps(scenario, steps)
+    if beside:
+        await beside
     await finish(scenario)
     await scenario.collect()
     model = predict(scenario)
@@ -567,6 +570,27 @@ async def flush_of_a_full_queue_during_a_long_message_frees_every_place(dut):
     checker = scenario.checker
     checker.equal(responses(seen), [OKAY] * 32, "push responses")
     checker.equal(statuses(seen), [16, 0, 16], "APER_STATUS when full, after the flush and after the pushes")
+    check_flushed_and_new(scenario, flushed, new)
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def flushed_ends_pass_while_the_host_reads_the_ram(dut):
+    """The full-queue flush during a 32-word BC-RT with host RAM reads back to back from frame time 43000 to
+    49000, across the end of the long message, while the flushed ends pass the retry engine: the ends and the
+    new entries keep their order, and the first new entry starts within the model's allowance."""
+    flushed, new = range(10, 26), range(40, 56)
+
+    async def read_ram(scenario):
+        bench = scenario.bench
+        await bench.wait_until(scenario.ticks[0] + 43_000)
+        while bench.now() < scenario.ticks[0] + 49_000:
+            await scenario.host.read32(0x2000)
+
+    scenario, model, seen = await flush_in_frame(
+        dut, "flushed_ends_pass_while_the_host_reads_the_ram", pushes(flushed) + [FLUSH] + pushes(new),
+        during=read_ram)
+    scenario.checker.equal(responses(seen), [OKAY] * 32, "push responses")
     check_flushed_and_new(scenario, flushed, new)
     await judge(scenario, model, seen)
 
