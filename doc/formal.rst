@@ -176,7 +176,7 @@ Running
 proof fails or stays undecided or the simulation fails. ``make formal-enc``,
 ``formal-aper``, ``formal-arb``, ``formal-retry``, ``formal-log`` and
 ``formal-sva`` run one part. Work folders and logs go to ``build/formal``. The
-whole target used 4 minutes of processor time in its last run, three of them
+whole target used 6 minutes of processor time in its last run, four of them
 in the bounded log check, which runs on one core.
 
 Not covered
