@@ -106,7 +106,9 @@ accepted head that a flush spared (``kept_q``), then the flushed entries that
 still owe their skip end (``owed_q`` of them), then the queued entries. The
 head is always the oldest row, so entries leave in push order whichever
 group they belong to, and a head in the owed group is offered as
-``OFFER_SKIP``.
+``OFFER_SKIP``. A head that is flushed after it was offered to run is
+withdrawn once accepted, and ends as skipped unless its start wins the
+withdraw handshake.
 
 =============== ===================================================================
 Register        Meaning
