@@ -15,9 +15,10 @@ ARM_SLACK = 64
 # passed the retry engine
 SHARED_PLACES = 32
 
-# the most clocks the retry engine may spend on one owed flushed end before
-# it takes the next; the specification gives no figure, so this is the
-# model's allowance
+# the most clocks the retry engine may spend closing the message it holds
+# before the first owed flushed end, and on each owed end before the next;
+# the specification gives no figures, so these are the model's allowances
+END_LEAD = 64
 END_PASS = 16
 
 
@@ -51,6 +52,7 @@ class FrameModel(Model):
         self.queue = []
         self.queue_events = []
         self.push_results = []
+        self.seen_pushes = {}
         self.lengths = []
         self.accepted_heads = []
         self.flushed = []
@@ -150,8 +152,12 @@ class FrameModel(Model):
 
     # aperiodic queue
 
-    def push(self, time, index):
+    def push(self, time, index, taken=None):
+        """An APER_PUSH answered at `time`; `taken` is what the block
+        answered, used only where the specification leaves it open."""
         self.queue_events.append((time, "push", index))
+        if taken is not None:
+            self.seen_pushes[time] = taken
 
     def flush(self, time):
         self.queue_events.append((time, "flush", None))
@@ -161,16 +167,22 @@ class FrameModel(Model):
         queued before it and frees their places at once, although their ends
         still wait for the engine. A push is refused when the queue is full,
         or when the queued entries and the flushed ones whose ends are still
-        owed fill the shared places."""
+        owed fill the shared places. A push that the passing of owed ends
+        leaves open is recorded as undecided and follows the block."""
         self.queue_events.sort(key=lambda item: item[0])
         while self.queue_events and self.queue_events[0][0] <= until:
             time, kind, index = self.queue_events.pop(0)
             if kind == "push":
                 queued = len(self.queue) + self.waiting_heads(time)
-                owed = sum(1 for cause in self.flushed if self.passes_engine(cause) > time)
-                taken = queued < REGS.APER_DEPTH and queued + owed < SHARED_PLACES
+                fewest, most = self.owed(time)
+                if queued >= REGS.APER_DEPTH or queued + fewest >= SHARED_PLACES:
+                    taken = False
+                elif queued + most < SHARED_PLACES:
+                    taken = True
+                else:
+                    taken = None
                 self.push_results.append((time, index, taken))
-                if taken:
+                if taken or (taken is None and self.seen_pushes.get(time)):
                     self.queue.append(Head(index, time))
             else:
                 for head in self.queue:
@@ -249,15 +261,29 @@ class FrameModel(Model):
                 return end
         return cause
 
+    def owed_ends(self):
+        """(decided, earliest, latest) of each flushed end in order: when it
+        reaches the engine and the window in which it leaves it. The ends
+        pass one at a time, each taking at least one clock."""
+        times = []
+        earliest = latest = None
+        for decided in sorted(self.passes_engine(cause) for cause in self.flushed):
+            earliest = max(decided, earliest if earliest is not None else decided) + 1
+            latest = max(decided + END_LEAD, latest if latest is not None else decided) + END_PASS
+            times.append((decided, earliest, latest))
+        return times
+
+    def owed(self, time):
+        """The fewest and the most flushed ends still owed at `time`; a push
+        while they pass can be answered either way."""
+        times = self.owed_ends()
+        return sum(earliest > time for _, earliest, _ in times), sum(latest > time for _, _, latest in times)
+
     def owed_delay(self, now):
         """Clocks by which flushed ends still passing the engine can hold
-        back a head offered at `now`; they pass one at a time, in order."""
-        done = None
-        for passed in sorted(self.passes_engine(cause) for cause in self.flushed):
-            if passed > now:
-                break
-            done = max(passed, done if done is not None else passed) + END_PASS
-        return max(0, done - now) if done is not None else 0
+        back a head offered at `now`."""
+        latest = [latest for decided, _, latest in self.owed_ends() if decided <= now]
+        return max(0, latest[-1] - now) if latest else 0
 
     def fits(self, head, now, t0, limit):
         settings = head.settings
@@ -342,6 +368,7 @@ class FrameModel(Model):
             if limit is not None and limit == stop:
                 break
         if stop is not None:
+            self.deliver(stop)
             self.frames_running = False
             self.run_unscheduled(max(self.free, stop), after, aperiodic)
         self.renumber()
