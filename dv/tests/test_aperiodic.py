@@ -357,6 +357,23 @@ async def oversized_head_ahead_of_a_normal_entry(dut):
     checker.check()
 
 
+def dense_schedule(scenario, rng):
+    """Three fixed entries in each of three minor frames, a head exactly as
+    long as MINOR_PERIOD less GAP (4), one too long for every gap (5) and a
+    mode code (6) to queue behind them."""
+    good_rts(scenario, rng, 300, 700)
+    scenario.settings.policies[1] = Policy(1, True, no_response=True)
+    for index, rt in ((1, 2), (2, 3), (3, 8)):
+        scenario.add(index, plain(scenario, rt, 1, bus=index & 1))
+    scenario.add(4, make_descriptor(scenario, rng, "rt_bc", 6, 0, words=12))
+    scenario.descriptors[4].policy = 1
+    scenario.add(5, make_descriptor(scenario, rng, "rt_bc", 7, 1, words=12))
+    scenario.add(6, make_descriptor(scenario, rng, "mode", 9, 0))
+    for minor in range(3):
+        for index, offset in ((1, 0), (2, 13_000), (3, 26_000)):
+            scenario.schedule(minor, index, offset)
+
+
 @cocotb.test()
 async def head_that_fits_no_gap_times_out(dut):
     """A head exactly as long as MINOR_PERIOD less GAP, and one too long for every gap of a dense schedule,
@@ -365,19 +382,9 @@ async def head_that_fits_no_gap_times_out(dut):
     rng = rng_for(24)
     bench, scenario = await open_scenario(dut, "head_that_fits_no_gap_times_out", minor_count=3,
                                           **never_fits_settings())
-    good_rts(scenario, rng, 300, 700)
+    dense_schedule(scenario, rng)
     settings = scenario.settings
-    settings.policies[1] = Policy(1, True, no_response=True)
-    for index, rt in ((1, 2), (2, 3), (3, 8)):
-        scenario.add(index, plain(scenario, rt, 1, bus=index & 1))
-    scenario.add(4, make_descriptor(scenario, rng, "rt_bc", 6, 0, words=12))
-    scenario.descriptors[4].policy = 1
-    scenario.add(5, make_descriptor(scenario, rng, "rt_bc", 7, 1, words=12))
-    scenario.add(6, make_descriptor(scenario, rng, "mode", 9, 0))
     assert span(scenario, scenario.descriptors[4]) + settings.gap == settings.minor_period
-    for minor in range(3):
-        for index, offset in ((1, 0), (2, 13_000), (3, 26_000)):
-            scenario.schedule(minor, index, offset)
     frames = 8
     await scenario.load()
     await scenario.begin(frames, aperiodic=True)
@@ -398,12 +405,17 @@ LONG_OFFSET = 2000
 LONG_WORDS = 32
 QUEUE_AT = 6000
 FLUSH = ("flush",)
+RETRIES = 1000
 STATUS = ("status",)
 END_CODES = (REGS.EV_END_COMPLETED, REGS.EV_END_FAILED, REGS.EV_END_SKIPPED)
 
 
 def pushes(indices):
     return [("push", index) for index in indices]
+
+
+def retries(indices):
+    return [("retry", index) for index in indices]
 
 
 def queue_descriptor(scenario, index):
@@ -413,8 +425,9 @@ def queue_descriptor(scenario, index):
 
 
 async def queue_steps(scenario, steps):
-    """Pushes, flushes, APER_STATUS reads and waits for a frame time, one
-    after the other; returns (kind, time, index, response or value) of each."""
+    """Pushes, pushes repeated until taken, flushes, APER_STATUS reads, an
+    ENABLE clear and waits for a frame time, one after the other; returns
+    (kind, time, index, response or value) of each."""
     host = scenario.host
     axi = scenario.bench.axi
     seen = []
@@ -422,9 +435,18 @@ async def queue_steps(scenario, steps):
         if step[0] == "push":
             response = await host.reg_write(REGS.APER_PUSH, step[1], expect=None)
             seen.append(("push", axi.last_write_time, step[1], response))
+        elif step[0] == "retry":
+            for _ in range(RETRIES):
+                response = await host.reg_write(REGS.APER_PUSH, step[1], expect=None)
+                seen.append(("push", axi.last_write_time, step[1], response))
+                if response == OKAY:
+                    break
         elif step[0] == "flush":
             await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
             seen.append(("flush", axi.last_write_time, None, None))
+        elif step[0] == "stop":
+            await host.reg_write(REGS.CTRL, REGS.CTRL_APER_ENABLE)
+            seen.append(("stop", axi.last_write_time, None, None))
         elif step[0] == "wait":
             await scenario.bench.wait_until(scenario.ticks[0] + step[1])
             seen.append(("wait", scenario.bench.now(), None, None))
@@ -435,9 +457,9 @@ async def queue_steps(scenario, steps):
 
 
 def feed(model, seen):
-    for kind, time, index, _ in seen:
+    for kind, time, index, value in seen:
         if kind == "push":
-            model.push(time, index)
+            model.push(time, index, taken=value == OKAY)
         elif kind == "flush":
             model.flush(time)
 
@@ -447,7 +469,11 @@ def check_queue(checker, model, seen):
     taken = {time: result for time, _, result in model.push_results}
     for kind, time, index, value in seen:
         if kind == "push":
-            if checker.expect(time in taken, f"model: push of {index} at {time} never delivered"):
+            if not checker.expect(time in taken, f"model: push of {index} at {time} never delivered"):
+                continue
+            if taken[time] is None:
+                checker.expect(value in (OKAY, SLVERR), f"push of {index} at {time}: response {value}")
+            else:
                 checker.equal(value, OKAY if taken[time] else SLVERR, f"push of {index} at {time}: response")
         elif kind == "status":
             checker.equal(value, model.queue_length(time), f"APER_STATUS at {time}")
@@ -470,16 +496,19 @@ def end_records(entries):
 
 
 async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words=LONG_WORDS, queue_at=QUEUE_AT,
-                         frames=1, during=None):
+                         frames=1, during=None, setup=None, minor_period=200_000):
     """Minor frames that each hold one fixed BC-RT to RT 30, and the queue
     steps from frame time `queue_at` of the first on; every step before the
     first wait must be answered before the first fixed message has left the
-    engine. `during` runs beside the steps from the first tick on."""
+    engine. `during` runs beside the steps from the first tick on, and
+    `setup` adds descriptors of its own before the queue's."""
     rng = rng_for(31)
-    bench, scenario = await open_scenario(dut, name, minor_period=200_000, minor_count=frames)
+    bench, scenario = await open_scenario(dut, name, minor_period=minor_period, minor_count=frames)
     good_rts(scenario, rng)
     scenario.add(1, plain(scenario, 30, fixed_words, log_success=True))
-    for index in sorted({step[1] for step in steps if step[0] == "push"}):
+    if setup:
+        setup(scenario, rng)
+    for index in sorted({step[1] for step in steps if step[0] == "push"} - set(scenario.descriptors)):
         scenario.add(index, queue_descriptor(scenario, index))
     for minor in range(frames):
         scenario.schedule(minor, 1, fixed_offset)
@@ -494,7 +523,8 @@ async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words
     await scenario.collect()
     model = predict(scenario)
     feed(model, seen)
-    model.run_schedule(scenario.lists, scenario.ticks, scenario.frames)
+    stop = next((time for kind, time, _, _ in seen if kind == "stop"), None)
+    model.run_schedule(scenario.lists, scenario.ticks, scenario.frames, stop=stop)
     checker = scenario.checker
     fixed = [message for message in model.messages if message.index == 1]
     waits = [number for number, item in enumerate(seen) if item[0] == "wait"]
@@ -716,37 +746,50 @@ async def flush_with_nothing_running_frees_every_place(dut):
     await judge(scenario, model, seen, late=False)
 
 
-@cocotb.test()
-async def flush_spares_an_accepted_head_waiting_for_its_start(dut):
-    """Frames stopped and GAP 4000: a 32-word BC-RT runs, the next head is accepted at its end and waits out the
-    gap, and the fifteen entries behind it are flushed. The waiting head keeps its place, so fifteen pushes are
-    taken and the sixteenth is refused; it runs and ends before the flushed ends, and the new entries follow."""
-    rng = rng_for(33)
-    long_index, waiting, flushed, new = 1, 2, range(10, 25), range(40, 55)
-    bench, scenario = await open_scenario(dut, "flush_spares_an_accepted_head_waiting_for_its_start", gap=4000)
+async def long_transmission(bench, step=200, limit=100_000):
+    """Wait until the first transmission at the pins has ended."""
+    for _ in range(limit // step):
+        if bench.starts():
+            return bench.starts()[0]
+        await bench.sleep(step)
+    raise AssertionError(f"no transmission ended within {limit} clocks")
+
+
+async def long_message_from_the_queue(dut, name, seed, indices, **settings):
+    """Frames stopped and a 32-word BC-RT to RT 30 (descriptor 1) pushed and
+    on the bus, with the queue descriptors laid out; returns the bench, the
+    scenario, the time the queue is served from and the queue steps so far."""
+    rng = rng_for(seed)
+    bench, scenario = await open_scenario(dut, name, **settings)
     good_rts(scenario, rng)
-    scenario.add(long_index, plain(scenario, 30, LONG_WORDS, log_success=True))
-    for index in [waiting] + list(flushed) + list(new) + [60]:
+    scenario.add(1, plain(scenario, 30, LONG_WORDS, log_success=True))
+    for index in indices:
         scenario.add(index, queue_descriptor(scenario, index))
     await scenario.load()
     await scenario.program()
     scenario.reader = start_log_reader(bench, scenario.log)
     served = await bench.enable(aperiodic=True, on=False)
-    checker = scenario.checker
-    seen = await queue_steps(scenario, pushes([long_index]))
+    seen = await queue_steps(scenario, pushes([1]))
     await bench.sleep(500)
+    return bench, scenario, served, seen
+
+
+@cocotb.test()
+async def flush_spares_an_accepted_head_waiting_for_its_start(dut):
+    """Frames stopped and GAP 4000: a 32-word BC-RT runs, the next head is accepted at its end and waits out the
+    gap, and the fifteen entries behind it are flushed. The waiting head keeps its place, so fifteen pushes are
+    taken and the sixteenth is refused; it runs and ends before the flushed ends, and the new entries follow."""
+    long_index, waiting, flushed, new = 1, 2, range(10, 25), range(40, 55)
+    bench, scenario, served, seen = await long_message_from_the_queue(
+        dut, "flush_spares_an_accepted_head_waiting_for_its_start", 33, [waiting] + list(flushed) + list(new) + [60],
+        gap=4000)
+    checker = scenario.checker
     seen += await queue_steps(scenario, pushes([waiting] + list(flushed)) + [STATUS])
 
     # the status ends at most 1852 clocks after the long transmission, and the
     # waiting head starts GAP after the status
-    for _ in range(100):
-        if bench.starts():
-            break
-        await bench.sleep(1000)
-    starts = bench.starts()
-    if not checker.expect(len(starts) == 1, f"{len(starts)} transmissions before the flush, expected the long one"):
-        checker.check()
-    await bench.wait_until(bench.timebase.cycle(starts[0][2].end_ps) + 3000)
+    _, _, long_item = await long_transmission(bench)
+    await bench.wait_until(bench.timebase.cycle(long_item.end_ps) + 3000)
     seen += await queue_steps(scenario, [STATUS, FLUSH, STATUS] + pushes(new) + [STATUS] + pushes([60]) + [STATUS])
     model = await predict_stopped(scenario, seen, served)
 
@@ -763,3 +806,117 @@ async def flush_spares_an_accepted_head_waiting_for_its_start(dut):
                   + [(index, completed) for index in new], "end records in order")
     checker.equal(bus_order(scenario), [long_index, waiting] + list(new), "descriptors on the bus in order")
     await judge(scenario, model, seen, late=False)
+
+
+@cocotb.test()
+async def pushes_repeated_while_owed_flushed_ends_pass(dut):
+    """Frames stopped: while a 32-word BC-RT from the queue runs, two full sets are flushed, so 32 flushed ends are
+    owed when it ends. From the end of its transmission a third set is pushed, each push repeated until it is
+    taken. Pushes are refused while the owed ends fill the shared places, may go either way while they pass and
+    are taken once they have passed; the third set then runs in order."""
+    long_index, first, second, third = 1, range(10, 26), range(40, 56), range(70, 86)
+    bench, scenario, served, seen = await long_message_from_the_queue(
+        dut, "pushes_repeated_while_owed_flushed_ends_pass", 34, list(first) + list(second) + list(third))
+    checker = scenario.checker
+    seen += await queue_steps(scenario, pushes(first) + [FLUSH] + pushes(second) + [FLUSH, STATUS])
+    await long_transmission(bench)
+    seen += await queue_steps(scenario, retries(third))
+    model = await predict_stopped(scenario, seen, served)
+
+    checker.equal(responses(seen)[:33], [OKAY] * 33, "push responses of the long message and the two flushed sets")
+    checker.equal(statuses(seen), [0], "APER_STATUS after the second flush")
+    repeated = [(index, value) for kind, _, index, value in seen if kind == "push" and index in third]
+    checker.equal([index for index, value in repeated if value == OKAY], list(third), "third set taken in order")
+    undecided = sum(1 for _, _, taken in model.push_results if taken is None)
+    dut._log.info(f"third set: {len(repeated)} pushes, {sum(value == SLVERR for _, value in repeated)} refused,"
+                  f" {undecided} left open by the model")
+    completed, skipped = REGS.EV_END_COMPLETED, REGS.EV_END_SKIPPED
+    checker.equal(end_records(scenario.log.entries),
+                  [(long_index, completed)] + [(index, skipped) for index in list(first) + list(second)]
+                  + [(index, completed) for index in third], "end records in order")
+    checker.equal(bus_order(scenario), [long_index] + list(third), "descriptors on the bus in order")
+    await judge(scenario, model, seen, late=False)
+
+
+NEVER_FITS_INDEX = 3
+
+
+def never_fitting_head(scenario, rng):
+    """A 32-word RT-BC with one retry, whose worst case exceeds a minor frame
+    of 60000 clocks."""
+    scenario.settings.policies[1] = Policy(1, True, no_response=True)
+    descriptor = scenario.add(NEVER_FITS_INDEX, make_descriptor(scenario, rng, "rt_bc", 6, 0, words=32))
+    descriptor.policy = 1
+    assert span(scenario, descriptor) + scenario.settings.gap > scenario.settings.minor_period
+
+
+@cocotb.test()
+async def flush_after_a_head_has_ended_as_never_fits(dut):
+    """Frames run and a 32-word BC-RT is in progress when a head that can never fit is pushed, with an entry
+    behind it, and the queue is flushed. The head has already ended as NEVER_FITS, so the flush ends only the
+    entry behind it; both end records follow the long message, the head's first."""
+    behind = 40
+    scenario, model, seen = await flush_in_frame(
+        dut, "flush_after_a_head_has_ended_as_never_fits", pushes([NEVER_FITS_INDEX, behind]) + [FLUSH],
+        setup=never_fitting_head, minor_period=60_000)
+    checker = scenario.checker
+    checker.equal(responses(seen), [OKAY] * 2, "push responses")
+    completed, failed, skipped = REGS.EV_END_COMPLETED, REGS.EV_END_FAILED, REGS.EV_END_SKIPPED
+    checker.equal(end_records(scenario.log.entries), [(1, completed), (NEVER_FITS_INDEX, failed), (behind, skipped)],
+                  "end records in order")
+    checker.equal(decode_result(scenario.last_rows[NEVER_FITS_INDEX])["outcome"], NEVER_FITS, "head outcome")
+    checker.equal(bus_order(scenario), [1], "descriptors on the bus")
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def enable_cleared_after_a_head_has_ended_as_never_fits(dut):
+    """Frames run and a 32-word BC-RT is in progress when a head that can never fit is pushed, with an entry
+    behind it, and ENABLE is cleared with APER_ENABLE kept. The head has already ended as NEVER_FITS and must
+    never reach the bus; the entry behind it runs once the long message has ended."""
+    behind = 40
+    scenario, model, seen = await flush_in_frame(
+        dut, "enable_cleared_after_a_head_has_ended_as_never_fits", pushes([NEVER_FITS_INDEX, behind])
+        + [("stop",)], setup=never_fitting_head, minor_period=60_000)
+    checker = scenario.checker
+    checker.equal(responses(seen), [OKAY] * 2, "push responses")
+    completed, failed = REGS.EV_END_COMPLETED, REGS.EV_END_FAILED
+    checker.equal(end_records(scenario.log.entries), [(1, completed), (NEVER_FITS_INDEX, failed), (behind, completed)],
+                  "end records in order")
+    checker.equal(decode_result(scenario.last_rows[NEVER_FITS_INDEX])["outcome"], NEVER_FITS, "head outcome")
+    checker.equal(bus_order(scenario), [1, behind], "descriptors on the bus in order")
+    await judge(scenario, model, seen)
+
+
+@cocotb.test()
+async def flush_after_a_head_has_timed_out(dut):
+    """The schedule of head_that_fits_no_gap_times_out for four frames: the first head ends as FIT_TIMEOUT at the
+    third tick after its capture, while the frame's first entry is armed, and the queue is flushed 300 clocks
+    into that frame. The timed-out head keeps its outcome and the two entries behind it end as skipped, all three
+    recorded in queue order once the armed entry has ended."""
+    rng = rng_for(24)
+    bench, scenario = await open_scenario(dut, "flush_after_a_head_has_timed_out", minor_count=3,
+                                          **never_fits_settings())
+    dense_schedule(scenario, rng)
+    await scenario.load()
+    await scenario.begin(4, aperiodic=True)
+    pusher, times = schedule_pushes(scenario, [(0, 6000, 4), (0, 6000, 5), (0, 6000, 6)])
+    await pusher
+    await bench.wait_until(scenario.ticks[3] + 300)
+    await scenario.host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
+    flushed = bench.axi.last_write_time
+    await finish(scenario)
+    await scenario.collect()
+    model = predict(scenario)
+    for time, index in times:
+        model.push(time, index)
+    model.flush(flushed)
+    model.run_schedule(scenario.lists, scenario.ticks, scenario.frames)
+    checker = scenario.checker
+    failed, skipped = REGS.EV_END_FAILED, REGS.EV_END_SKIPPED
+    ends = [(index, code) for index, code in end_records(scenario.log.entries) if index in (4, 5, 6)]
+    checker.equal(ends, [(4, failed), (5, skipped), (6, skipped)], "end records of the queued entries in order")
+    checker.equal(decode_result(scenario.last_rows[4])["outcome"], FIT_TIMEOUT, "timed-out head outcome")
+    check_end_order(checker, model, scenario.log.entries)
+    await verify(scenario, model)
+    checker.check()
