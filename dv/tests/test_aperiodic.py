@@ -746,11 +746,12 @@ async def flush_with_nothing_running_frees_every_place(dut):
     await judge(scenario, model, seen, late=False)
 
 
-async def long_transmission(bench, step=200, limit=100_000):
-    """Wait until the first transmission at the pins has ended."""
+async def long_transmission(bench, step=200, limit=100_000, skip=0):
+    """Wait until a transmission at the pins after the first `skip` has
+    ended; returns it."""
     for _ in range(limit // step):
-        if bench.starts():
-            return bench.starts()[0]
+        if len(bench.starts()) > skip:
+            return bench.starts()[skip]
         await bench.sleep(step)
     raise AssertionError(f"no transmission ended within {limit} clocks")
 
@@ -919,4 +920,73 @@ async def flush_after_a_head_has_timed_out(dut):
     checker.equal(decode_result(scenario.last_rows[4])["outcome"], FIT_TIMEOUT, "timed-out head outcome")
     check_end_order(checker, model, scenario.log.entries)
     await verify(scenario, model)
+    checker.check()
+
+
+@cocotb.test()
+async def flush_swept_across_the_offer_of_the_next_head(dut):
+    """Frames stopped and GAP 400: a one-word BC-RT runs with a head and three entries queued behind it, and the
+    flush is moved one clock at a time across the moment the head is offered once the BC-RT has ended. Either
+    the head is flushed and never reaches the bus, or it is spared and runs; APER_STATUS after the flush is 1
+    exactly when it was spared, 16 less that many pushes are taken and the next is refused, and every entry ends
+    exactly once. Both outcomes must appear along the sweep."""
+    rng = rng_for(35)
+    response = 500
+    held, head, behind, fillers = 1, 2, (3, 4, 5), range(10, 27)
+    bench, scenario = await open_scenario(dut, "flush_swept_across_the_offer_of_the_next_head", gap=400)
+    good_rts(scenario, rng)
+    scenario.behave(30, Behaviour(Reply(response_time=response)))
+    scenario.add(held, plain(scenario, 30, 1))
+    for index in (head,) + behind + tuple(fillers):
+        scenario.add(index, queue_descriptor(scenario, index))
+    await scenario.load()
+    await scenario.program()
+    host = scenario.host
+    checker = scenario.checker
+    await bench.enable(aperiodic=True, on=False)
+    indices = sorted(scenario.descriptors)
+    outcomes = []
+    for delay in range(-10, 91):
+        what = f"flush {delay} clocks after the held message's end"
+        before = await results(host, indices)
+        first = len(bench.starts())
+        await push_all(host, (held, head) + behind)
+        sent = await long_transmission(bench, step=16, skip=first)
+
+        # the held message ends when its status word does, R + 1149 clocks
+        # after its own transmission
+        end = bench.timebase.cycle(sent[2].end_ps) + response + 1149
+        await bench.wait_until(end + delay)
+        await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
+        status = await host.reg_read(REGS.APER_STATUS)
+        answers = [await host.reg_write(REGS.APER_PUSH, index, expect=None)
+                   for index in fillers[:REGS.APER_DEPTH - status + 1]]
+        last_push = bench.axi.last_write_time
+        await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
+        await settle(bench, 3000)
+        after = await results(host, indices)
+
+        commands = {scenario.descriptors[index].command1: index for index in indices}
+        ran = [(commands.get(item.words[0].data), start) for _, start, item in bench.starts()[first:] if item.words]
+        spared = any(index == head for index, _ in ran)
+        outcomes.append(spared)
+        head_start = next((start for index, start in ran if index == head), None)
+        if head_start is not None and head_start < last_push:
+            checker.errors.append(f"{what}: the head started at {head_start}, before the pushes ended")
+            continue
+        checker.equal(status, int(spared), f"{what}: APER_STATUS after the flush")
+        checker.equal(answers, [OKAY] * (REGS.APER_DEPTH - status) + [SLVERR], f"{what}: push responses")
+        taken = fillers[:REGS.APER_DEPTH - status]
+        for index in indices:
+            count = ends(before, after, index)
+            expected = int(index in (held, head) + behind + tuple(taken))
+            checker.equal(count, expected, f"{what}: descriptor {index} ends")
+            if not count:
+                continue
+            outcome = after[index]["outcome"]
+            on_bus = any(number == index for number, _ in ran)
+            checker.equal(outcome, 0 if on_bus else SKIPPED, f"{what}: descriptor {index} outcome")
+            checker.equal(after[index]["attempts"], int(on_bus), f"{what}: descriptor {index} attempts")
+    dut._log.info(f"head spared at {outcomes.count(True)} of {len(outcomes)} flush times")
+    checker.expect(True in outcomes and False in outcomes, "the sweep did not cross the offer of the head")
     checker.check()
