@@ -475,21 +475,26 @@ start is delayed by a hold is checked again in every cycle before it starts,
 and is withdrawn back to the head of the queue, with no end, if it no longer
 fits. While frames run, a head whose ``duration + GAP`` exceeds ``MINOR_PERIOD``
 ends at once as ``NEVER_FITS``. A head that has not fitted for ``MINOR_COUNT`` ticks ends as
-``FIT_TIMEOUT``, so the entries behind it can run.
+``FIT_TIMEOUT``, so the entries behind it can run. Such a head has ended
+even while its end record waits for the retry engine. A later flush or a
+change of ``CTRL`` does not change its outcome, and it keeps its queue place
+and its count in ``APER_STATUS`` until the record is written. A head ends
+this way only once it has been captured and its duration computed, so a
+flush that comes earlier ends it as ``SKIPPED``.
 
 While frames do not run (``CTRL.ENABLE`` is 0), queued messages run as soon as
 they can. While ``ENABLE`` is 1 and frame 0 has not begun, the queue waits.
-``COMMAND.FLUSH`` ends every queued entry that has not been accepted as
-``SKIPPED``. ``APER_STATUS`` counts the entries that are queued and not
+``COMMAND.FLUSH`` ends as ``SKIPPED`` every queued entry that has not been
+accepted and has not already ended. ``APER_STATUS`` counts the entries that are queued and not
 flushed, including a head that is accepted and has not started. A flush
 frees the places of the entries it ends at once, so in the next cycle
-``APER_STATUS`` is 0, or 1 while an accepted head waits for its start, and
+``APER_STATUS`` is 0, or 1 when the flush spared an accepted or failed head, and
 the host can push ``16 - APER_STATUS`` entries without a refusal, even while
 a message is in progress, when no end of an earlier flush is still owed.
 
 Every flushed entry ends exactly once, as ``SKIPPED``. The flushed entries
 still pass the retry engine one at a time, so their ends come in queue order
-after the end of the accepted head that the flush spared, and before the end
+after the end of the head that the flush spared, and before the end
 of any entry pushed after the flush. A flushed entry that waits for its end
 uses one of 32 places that the queued entries and the flushed entries share.
 A push is refused with SLVERR when 16 entries are queued, or when the queued

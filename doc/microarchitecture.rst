@@ -102,7 +102,7 @@ Aperiodic queue
 
 ``ep_sched_aper`` keeps the descriptor indices of the aperiodic queue in a
 ring of 32 flop rows with one head pointer. From the head, the ring holds an
-accepted head that a flush spared (``kept_q``), then the flushed entries that
+accepted or failed head that a flush spared (``kept_q``), then the flushed entries that
 still owe their skip end (``owed_q`` of them), then the queued entries. The
 head is always the oldest row, so entries leave in push order whichever
 group they belong to, and a head in the owed group is offered as
@@ -116,12 +116,17 @@ Register        Meaning
 ``head_ptr_q``  ring row of the head
 ``queued_q``    queued entries, read by ``APER_STATUS``, 0 to 16
 ``owed_q``      flushed entries whose skip end has not been accepted, 0 to 32
-``kept_q``      the head is an accepted entry in front of the owed group
+``kept_q``      the head is an accepted or failed entry in front of the owed group
+``failed_q``    the head has ended as ``NEVER_FITS`` or ``FIT_TIMEOUT``
 =============== ===================================================================
 
 A flush moves the whole queued group into the owed group in one cycle by
 changing the two counts, and no row is copied. Only the head in
-``HEAD_FLIGHT`` stays queued, with ``kept_q`` set when owed entries follow it.
+``HEAD_FLIGHT``, or a head that has failed, stays queued, with ``kept_q`` set
+when owed entries follow it. A head fails when it is ready while frames run
+and never fits or has timed out. ``failed_q`` then holds the decision and
+its outcome until the head's pop, so neither a flush nor frames that stop
+change how it ends.
 A push writes the row at head plus ``owed_q + queued_q`` and is refused when
 ``queued_q`` is 16 or the two counts sum to 32. Each pop of the head
 decrements ``owed_q`` when the head is owed and ``queued_q`` otherwise. Whether

@@ -68,6 +68,10 @@ module ep_sched_aper
   logic head_waiting;
   logic head_active;
   logic timed_out;
+  logic decide;
+  logic failing;
+  logic failed_q;
+  outcome_e failed_outcome_q;
 
   // fit check
   logic [FitSumW-1:0] earliest_q;
@@ -85,10 +89,11 @@ module ep_sched_aper
   assign push_ready_o = (queued_q < AperCountW'(AperDepth)) && (held < AperPlaceW'(AperPlaces));
   assign push = push_valid_i && push_ready_o;
   assign head_flushed = !kept_q && (owed_q != '0);
-  assign head_spared = !head_flushed && (queued_q != '0) && (head_state_q == HEAD_FLIGHT);
+  assign head_spared = !head_flushed && (queued_q != '0) && ((head_state_q == HEAD_FLIGHT) || failing);
 
   // a flush turns every queued entry into an owed skip end at once, except
-  // an accepted head, which stays queued in front of the owed entries
+  // an accepted head or a head that has already failed, which stays queued
+  // in front of the owed entries
   always_comb begin
     queued_d = queued_q;
     owed_d   = owed_q;
@@ -224,19 +229,37 @@ module ep_sched_aper
     end
   end
 
+  // a head that fails while frames run has ended, so its outcome is kept
+  // through a later flush or a stop of the frames until the engine takes it
+  assign decide = (head_state_q == HEAD_READY) && !head_flushed && !failed_q && running_i &&
+      (never_fits || timed_out);
+  assign failing = failed_q || decide;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= 1'b0;
+      failed_outcome_q <= OUT_OK;
+    end else if (head_pop_i) begin
+      failed_q <= 1'b0;
+    end else if (decide) begin
+      failed_q <= 1'b1;
+      failed_outcome_q <= never_fits ? OUT_NEVER_FITS : OUT_FIT_TIMEOUT;
+    end
+  end
+
   // offer kind of the head
   always_comb begin
     head_kind_o = OFFER_RUN;
     head_outcome_o = OUT_OK;
-    if (head_flushed) begin
+    if (failed_q) begin
+      head_kind_o = OFFER_FAIL;
+      head_outcome_o = failed_outcome_q;
+    end else if (head_flushed) begin
       head_kind_o = OFFER_SKIP;
       head_outcome_o = OUT_SKIPPED;
-    end else if (running_i && never_fits) begin
+    end else if (decide) begin
       head_kind_o = OFFER_FAIL;
-      head_outcome_o = OUT_NEVER_FITS;
-    end else if (running_i && timed_out) begin
-      head_kind_o = OFFER_FAIL;
-      head_outcome_o = OUT_FIT_TIMEOUT;
+      head_outcome_o = never_fits ? OUT_NEVER_FITS : OUT_FIT_TIMEOUT;
     end
   end
 
@@ -267,7 +290,7 @@ module ep_sched_aper
   always_comb begin
     head_go_o = 1'b0;
     if (head_state_q == HEAD_READY) begin
-      if (head_flushed) begin
+      if (head_flushed || failing) begin
         head_go_o = !running_i || fits_q;
       end else if (!aper_enable_i || (enable_i && !running_i)) begin
         head_go_o = 1'b0;
@@ -307,7 +330,11 @@ module ep_sched_aper
                                 (owed_q))
   `EP_ASSERT(OwedPopCounted_A, !flush_i && head_pop_i && head_flushed |=> owed_q == $past(owed_q)
                                - AperPlaceW'(1))
-  `EP_ASSERT(OwedOfferedAsSkip_A, head_go_o && head_flushed |-> (head_kind_o == OFFER_SKIP))
+  `EP_ASSERT(OwedOfferedAsSkip_A,
+             head_go_o && head_flushed && !failed_q |-> (head_kind_o == OFFER_SKIP))
+  `EP_ASSERT(FailedNeverFlushed_A, failed_q |-> !head_flushed)
+  `EP_ASSERT(FailedKept_A, failed_q && !head_pop_i |=> failed_q && $stable(failed_outcome_q))
+  `EP_ASSERT(FailedOnlyReady_A, failed_q |-> (head_state_q inside {HEAD_READY, HEAD_OFFERED}))
 
   // head handshake
   `EP_ASSERT(NoPushWhenFull_A, push_valid_i |-> push_ready_o)
@@ -324,6 +351,8 @@ module ep_sched_aper
   `EP_COVER(PushWhileOwed_C, push && head_flushed)
   `EP_COVER(PlacesFull_C, !push_ready_o && (queued_q < AperCountW'(AperDepth)))
   `EP_COVER(FlushWithFlight_C, flush_i && head_spared && (queued_q > 1))
+  `EP_COVER(FlushSparesFailed_C, flush_i && failing && (queued_q > 1))
+  `EP_COVER(FailedWhenFramesStop_C, failed_q && !running_i)
   `EP_COVER(NeverFits_C, head_go_o && (head_outcome_o == OUT_NEVER_FITS))
   `EP_COVER(FitTimeout_C, head_go_o && (head_outcome_o == OUT_FIT_TIMEOUT))
   `EP_COVER(ReturnedToHead_C, head_return_i)
