@@ -44,9 +44,10 @@ Unit        Assumed of the neighbours
 encoder     ``FAILSAFE`` is at least 1 (the register holds at least 43,520);
             the frame time counts up by one and restarts at 0 after a tick
 queue       the scheduler takes the head only while ``head_go`` is high and no
-            offer is open, accepts it only while offered, pops it only while
-            offered or in flight, returns it only from flight, gives at most
-            one of these three per cycle, and captures only while asked to
+            offer is open, accepts it into flight only while it is offered
+            to run, pops it only while offered or in flight, returns it only
+            from flight, gives at most one of these three per cycle, and
+            captures only while asked to
 arbiter     none besides the followed row staying the same
 retry       the scheduler withdraws an accepted message at most once; the
             sequencer is ready only when idle, starts an attempt at most once,
@@ -97,8 +98,8 @@ aper_entry_kept           queue      an entry stays queued until its pop      pr
 aper_entry_order          queue      an entry reaches the head in push order  proved, k = 4
                                      with its own index
 aper_entry_flush          queue      an entry is a skip exactly when a flush  proved, k = 4
-                                     came after its push while it was not
-                                     accepted
+                                     came after its push while it was neither
+                                     accepted nor failed
 aper_full_refused         queue      a push is refused only when 16 entries   proved, k = 4
                                      are queued or when they and the flushed
                                      entries owed a skip fill all 32 places

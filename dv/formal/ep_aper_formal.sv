@@ -47,6 +47,7 @@ module ep_aper_formal
   logic [AperPlaceW-1:0] ahead;
   logic flushed_clear_q;
   logic flushed_full_q;
+  logic offered_run_q;
   desc_index_t tracked_index;
   logic tracked_flushed;
   logic at_head;
@@ -98,6 +99,7 @@ module ep_aper_formal
       .head_pop_i    (head_pop_i),
       .head_return_i (head_return_i),
       .head_flushed_i(head_flushed),
+      .head_kind_i   (head_kind),
       .pick_i        (pick_i),
       .offered_o     (offered_o),
       .flight_o      (flight_o),
@@ -112,13 +114,17 @@ module ep_aper_formal
   assign at_head = tracking_o && (ahead == '0);
   assign owed_model = count_model - AperPlaceW'(queued_model);
 
-  // a flush with no skip end owed from an earlier one, and a flush of a
-  // full queue
+  // a flush with no skip end owed from an earlier one, a flush of a full
+  // queue, and whether the head was offered to run
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flushed_clear_q <= 1'b0;
       flushed_full_q  <= 1'b0;
+      offered_run_q   <= 1'b0;
     end else begin
+      if (head_take_i) begin
+        offered_run_q <= (head_kind == OFFER_RUN);
+      end
       flushed_clear_q <= flush_i && (owed_model == '0);
       flushed_full_q  <= flush_i && (queued_model == AperCountW'(AperDepth));
     end
@@ -135,7 +141,7 @@ module ep_aper_formal
   always_comb begin
     if (rst_ni) begin
       assume (!head_take_i || (head_go_o && !offered_o && !flight_o));
-      assume (!head_fly_i || offered_o);
+      assume (!head_fly_i || (offered_o && offered_run_q));
       assume (!head_pop_i || offered_o || flight_o);
       assume (!head_return_i || flight_o);
       assume (32'(head_fly_i) + 32'(head_pop_i) + 32'(head_return_i) <= 1);
@@ -207,6 +213,12 @@ module ep_aper_formal
   assert property (@(posedge clk_i)
       !(rst_ni && u_aper.kept_q) || ((u_aper.owed_q != '0) && (u_aper.queued_q != '0) &&
                                      (u_aper.head_state_q inside {HEAD_READY, HEAD_OFFERED, HEAD_FLIGHT})));
+
+  aper_failed_head :
+  assert property (@(posedge clk_i)
+      !(rst_ni && u_aper.failed_q) || (!head_flushed && (u_aper.queued_q != '0) &&
+                                       ((u_aper.head_state_q == HEAD_READY) ||
+                                        ((u_aper.head_state_q == HEAD_OFFERED) && !offered_run_q))));
 
   aper_tracked_slot :
   assert property (@(posedge clk_i)

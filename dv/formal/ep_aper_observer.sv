@@ -13,6 +13,7 @@ module ep_aper_observer
     input  logic                         head_pop_i,
     input  logic                         head_return_i,
     input  logic                         head_flushed_i,
+    input  offer_e                       head_kind_i,
     input  logic                         pick_i,
     output logic                         offered_o,
     output logic                         flight_o,
@@ -30,6 +31,7 @@ module ep_aper_observer
   logic [AperPlaceW-1:0] count_q;
   logic [AperCountW-1:0] queued_q;
   logic [AperCountW-1:0] queued_kept;
+  logic spared;
   logic head_kept;
   logic tracking_q;
   logic [AperPlaceW-1:0] ahead_q;
@@ -39,9 +41,11 @@ module ep_aper_observer
 
   assign push = push_valid_i && push_ready_i;
 
-  // entries not yet ended by a flush; a flush spares the head in flight
-  assign head_kept = !head_flushed_i && (!flush_i || flight_q);
-  assign queued_kept = flush_i ? AperCountW'(flight_q && !head_flushed_i) : queued_q;
+  // entries not yet ended by a flush; a flush spares the head in flight and
+  // a head that has already failed
+  assign spared = flight_q || (head_kind_i == OFFER_FAIL);
+  assign head_kept = !head_flushed_i && (!flush_i || spared);
+  assign queued_kept = flush_i ? AperCountW'(spared && !head_flushed_i) : queued_q;
   assign at_head = tracking_q && (ahead_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -76,7 +80,7 @@ module ep_aper_observer
           tracking_q <= !at_head;
           ahead_q <= ahead_q - AperPlaceW'(!at_head);
         end
-        if (flush_i && !(at_head && flight_q)) begin
+        if (flush_i && !(at_head && spared)) begin
           flushed_q <= 1'b1;
         end
       end else if (push && pick_i) begin

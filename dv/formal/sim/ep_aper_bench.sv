@@ -104,8 +104,20 @@ module ep_aper_bench
 
   assign capture_valid = head_fetch && (choice[1:0] == 2'd0);
   assign head_take = head_go && !offered && !flight && choice[0];
-  assign head_pop = (offered && (choice == 5'd0)) || (flight && (choice inside {5'd1, 5'd2}));
-  assign head_fly = offered && (choice inside {[5'd3 : 5'd12]});
+  // an offer to run flies when accepted, any other offer ends at once
+  logic offered_run;
+
+  initial offered_run = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (head_take) begin
+      offered_run <= (u_harness.head_kind == OFFER_RUN);
+    end
+  end
+
+  assign head_pop = (offered && ((choice == 5'd0) || (!offered_run && (choice inside {[5'd3 : 5'd12]})))) ||
+      (flight && (choice inside {5'd1, 5'd2}));
+  assign head_fly = offered && offered_run && (choice inside {[5'd3 : 5'd12]});
   assign head_return = flight && (choice == 5'd3);
 
   ep_aper_formal u_harness (

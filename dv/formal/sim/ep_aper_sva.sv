@@ -59,8 +59,8 @@ module ep_aper_sva
         (head_pop_i && (ahead == '0) && (head_index_i == index));
   endproperty
 
-  // a flush after the push, while the entry was not accepted, marks it, and
-  // its offers are skips exactly while it is marked
+  // a flush after the push, while the entry was neither accepted nor failed,
+  // marks it, and its offers are skips exactly while it is marked
   property entry_flush_p;
     logic [AperPlaceW-1:0] ahead
     ;
@@ -72,7 +72,7 @@ module ep_aper_sva
     ) |=> (!(head_pop_i && (ahead == '0)) &&
            ((ahead != '0) || ((head_flushed_i == flushed) &&
                               (!head_take_i || ((head_kind_i == OFFER_SKIP) == flushed)))),
-    flushed = flushed || (flush_i && !((ahead == '0) && flight_i))
+    flushed = flushed || (flush_i && !((ahead == '0) && (flight_i || (head_kind_i == OFFER_FAIL))))
     ,
     ahead = ahead - AperPlaceW'(head_pop_i)
     ) [* 0: $] ##1
