@@ -55,6 +55,7 @@ class FrameModel(Model):
         self.seen_pushes = {}
         self.lengths = []
         self.accepted_heads = []
+        self.failed = []
         self.flushed = []
         self.free = 0
         self.arm_slack = 0
@@ -173,7 +174,7 @@ class FrameModel(Model):
         while self.queue_events and self.queue_events[0][0] <= until:
             time, kind, index = self.queue_events.pop(0)
             if kind == "push":
-                queued = len(self.queue) + self.waiting_heads(time)
+                queued = len(self.queue) + self.held_heads(time)
                 fewest, most = self.owed(time)
                 if queued >= REGS.APER_DEPTH or queued + fewest >= SHARED_PLACES:
                     taken = False
@@ -195,18 +196,21 @@ class FrameModel(Model):
     def note_length(self, time):
         self.lengths.append((time, len(self.queue)))
 
-    def waiting_heads(self, time):
-        """Accepted aperiodic heads that have not started by `time`."""
-        return sum(1 for accepted, start in self.accepted_heads if accepted <= time < start)
+    def held_heads(self, time):
+        """Heads that hold a queue place at `time` outside the queue: accepted
+        and not started, or ended by the scheduler with the end record still
+        waiting for the engine."""
+        waiting = sum(1 for accepted, start in self.accepted_heads if accepted <= time < start)
+        return waiting + sum(1 for cause in self.failed if cause <= time < self.passes_engine(cause))
 
     def queue_length(self, time):
-        """Entries queued at `time` as APER_STATUS counts them, a head that is
-        accepted and has not started included."""
+        """Entries queued at `time` as APER_STATUS counts them, with the heads
+        that hold a place outside the queue."""
         length = 0
         for when, count in sorted(self.lengths, key=lambda item: item[0]):
             if when <= time:
                 length = count
-        return length + self.waiting_heads(time)
+        return length + self.held_heads(time)
 
     def capture_head(self, time):
         """The head is captured once it reaches the head; while frames run,
@@ -223,6 +227,7 @@ class FrameModel(Model):
                 self.queue.pop(0)
                 self.note_length(max(time, head.captured))
                 self.fail(head.index, NEVER_FITS, max(time, head.captured))
+                self.failed.append(max(time, head.captured))
                 continue
             return
 
@@ -333,6 +338,7 @@ class FrameModel(Model):
             self.queue.pop(0)
             self.note_length(tick)
             self.fail(head.index, FIT_TIMEOUT, tick)
+            self.failed.append(tick)
             self.capture_head(tick)
 
     # frames
