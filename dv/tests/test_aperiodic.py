@@ -854,14 +854,16 @@ def never_fitting_head(scenario, rng):
 @cocotb.test()
 async def flush_after_a_head_has_ended_as_never_fits(dut):
     """Frames run and a 32-word BC-RT is in progress when a head that can never fit is pushed, with an entry
-    behind it, and the queue is flushed. The head has already ended as NEVER_FITS, so the flush ends only the
-    entry behind it; both end records follow the long message, the head's first."""
+    behind it, and the queue is flushed 2000 clocks later, once the head has been captured. The head has ended as
+    NEVER_FITS and keeps its place until its end record, so the flush ends only the entry behind it; both end
+    records follow the long message, the head's first."""
     behind = 40
     scenario, model, seen = await flush_in_frame(
-        dut, "flush_after_a_head_has_ended_as_never_fits", pushes([NEVER_FITS_INDEX, behind]) + [FLUSH],
-        setup=never_fitting_head, minor_period=60_000)
+        dut, "flush_after_a_head_has_ended_as_never_fits", pushes([NEVER_FITS_INDEX, behind])
+        + [("wait", QUEUE_AT + 2000), STATUS, FLUSH, STATUS], setup=never_fitting_head, minor_period=60_000)
     checker = scenario.checker
     checker.equal(responses(seen), [OKAY] * 2, "push responses")
+    checker.equal(statuses(seen), [2, 1], "APER_STATUS before and after the flush")
     completed, failed, skipped = REGS.EV_END_COMPLETED, REGS.EV_END_FAILED, REGS.EV_END_SKIPPED
     checker.equal(end_records(scenario.log.entries), [(1, completed), (NEVER_FITS_INDEX, failed), (behind, skipped)],
                   "end records in order")
