@@ -111,7 +111,7 @@ async def failsafe_trip_on_a_long_bc_rt(dut):
 
     frames = scenario.layout(order)
     await scenario.load()
-    timing = dut.u_dut.timing
+    timing = bench.dut.u_dut.timing
     timing.value = Force(timing_word(settings, FORCED_FAILSAFE))
     await scenario.begin(frames)
     await scenario.end()

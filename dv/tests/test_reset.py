@@ -81,7 +81,7 @@ async def reset_in_mid_traffic(dut):
     # cut the third message in its data words
     target = scenario.target(3) + 1280 * 3 + rng.randrange(1280)
     await bench.wait_until(target)
-    dut.s_axi_bready.value = 0
+    bench.dut.s_axi_bready.value = 0
     bench.axi.port["awaddr"].value = REGS.ram(0x2000)
     bench.axi.port["wdata"].value = 0x1234
     bench.axi.port["wstrb"].value = 0xF
