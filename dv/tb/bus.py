@@ -278,12 +278,52 @@ class LineDriver:
         self.busy_until = now_ps()
 
 
-def jitter_edges(edges, origin_ps, jitter_ps, rng, keep=()):
-    """Clock offsets to absolute ps, each crossing moved by up to jitter_ps."""
+def crossing_factors(pattern, rng):
+    """Displacement of each zero crossing in turn, as a fraction of the peak:
+    every crossing late, every one early, alternating, runs of early ones then
+    runs of late ones, or each early or late at random."""
+    if pattern == "late":
+        while True:
+            yield 1
+    elif pattern == "early":
+        while True:
+            yield -1
+    elif pattern == "alternating":
+        sign = rng.choice((1, -1))
+        while True:
+            yield sign
+            sign = -sign
+    elif pattern == "runs":
+        while True:
+            for sign in (-1, 1):
+                for _ in range(rng.randint(1, 40)):
+                    yield sign
+    elif pattern == "random_sign":
+        while True:
+            yield rng.choice((1, -1))
+    else:
+        raise ValueError(f"unknown crossing pattern {pattern}")
+
+
+def jitter_edges(edges, origin_ps, jitter_ps, rng, keep=(), pattern=None, tied=()):
+    """Clock offsets to absolute ps, each crossing moved by up to jitter_ps.
+
+    With a pattern every crossing moves by exactly jitter_ps, early or late
+    as the pattern gives, and the crossings listed in tied all take the
+    displacement of the first of them."""
     timed = []
+    factors = crossing_factors(pattern, rng) if pattern else None
+    tied_shift = None
     for k, (clocks, level) in enumerate(edges):
         t = origin_ps + clocks * PERIOD_PS
-        if jitter_ps and 0 < k < len(edges) - 1 and k not in keep:
+        inner = 0 < k < len(edges) - 1
+        if factors is not None and inner:
+            shift = next(factors) * jitter_ps
+            if k in tied:
+                tied_shift = shift if tied_shift is None else tied_shift
+                shift = tied_shift
+            t += shift
+        elif jitter_ps and inner and k not in keep:
             t += rng.randint(-jitter_ps, jitter_ps)
         timed.append((t, level))
     for k in range(1, len(timed)):

@@ -5,14 +5,28 @@ DEC_FILELIST := dv/unit/dec/dec.f
 DEC_SEED ?= $(if $(SEED),$(SEED),1)
 DEC_RUN = PYTHONPATH=$(CURDIR)/dv/unit/dec tools/cocotb-run.sh
 
-.PHONY: test-dec jitter
+# words a jitter pattern in CI, against 10,000 in the jitter target
+DEC_CI_WORDS ?= 800
+DEC_SWEEP_WORDS ?= 2000
+
+.PHONY: test-dec jitter jitter-sweep
 
 test-dec:
-	$(DEC_RUN) $(DEC_BUILD)/unit tb_dec test_dec,test_dec_slow $(DEC_SEED) $(DEC_FILELIST)
+	DEC_JITTER_WORDS=$(DEC_CI_WORDS) $(DEC_RUN) $(DEC_BUILD)/unit tb_dec test_dec,test_dec_slow,test_dec_jitter \
+	  $(DEC_SEED) $(DEC_FILELIST)
 
-# the run draws its stimulus from its own fixed seed
+# these runs draw their stimulus from a fixed seed
 jitter:
 	@status=0; \
-	$(DEC_RUN) $(DEC_BUILD)/jitter tb_dec test_dec_jitter 1 $(DEC_FILELIST) || status=$$?; \
-	grep "^decoder jitter:" $(DEC_BUILD)/jitter/sim.log || echo "decoder jitter: no result"; \
+	DEC_JITTER_WORDS=10000 $(DEC_RUN) $(DEC_BUILD)/jitter tb_dec test_dec_jitter 1 $(DEC_FILELIST) || status=$$?; \
+	grep "^decoder jitter:" $(DEC_BUILD)/jitter/sim.log || { echo "decoder jitter: no result"; status=1; }; \
+	exit $$status
+
+jitter-sweep:
+	@status=0; \
+	DEC_SWEEP_WORDS=$(DEC_SWEEP_WORDS) $(DEC_RUN) $(DEC_BUILD)/sweep tb_dec test_dec_sweep 1 $(DEC_FILELIST) \
+	  || status=$$?; \
+	grep "^decoder jitter sweep:" $(DEC_BUILD)/sweep/sim.log || status=1; \
+	grep -q "^decoder jitter sweep: clean_ns=" $(DEC_BUILD)/sweep/sim.log || \
+	  { echo "decoder jitter sweep: no result"; status=1; }; \
 	exit $$status

@@ -1,72 +1,19 @@
 """Decoder tests with slow zero crossings, where a transceiver shows both
 receive lines low for a short stretch around every crossing."""
 
-import copy
 import dataclasses
 import random
 from types import SimpleNamespace
 
 import cocotb
 
-from dec_bench import DecoderBench, Report, log_report
+from dec_bench import DecoderBench, log_report
 from dec_ref import Activity, ExpectedWord, Reference
-from line import CLOCK_PS, HALF_BIT, HIGH, IDLE, LOW, SYNC_HALF_BITS, Word, off_edge
+from line import CLOCK_PS, HALF_BIT, IDLE, SYNC_HALF_BITS, Word, off_edge
+from patterns import check, displaced
 from test_dec import JITTER_PS, gap, random_word, response_words, with_manchester_error
 
-# a slow crossing lies at the middle of its stretch, to one clock
-TAG_TOLERANCE = 1
 IDLE_CLOCKS = 16
-
-
-def slowed(line, rng, low, high, jitter_ps=0):
-    """Expected and driven copies of a line. In the driven copy every
-    crossing between two bus levels becomes an idle stretch of low to high
-    clocks, and in the expected copy the crossing lies at the middle of that
-    stretch. With jitter every transition moves, but a stretch as a whole
-    stays within the jitter limit of its nominal crossing."""
-    expected = copy.deepcopy(line)
-    driven = copy.deepcopy(line)
-    driven.transitions = []
-    levels = (HIGH, LOW)
-    for index, (time_ps, level) in enumerate(line.transitions):
-        before = line.transitions[index - 1][1] if index else IDLE
-        if before in levels and level in levels:
-            width = round(rng.uniform(low, high) * CLOCK_PS)
-        else:
-            width = 0
-        limit = max(jitter_ps - width / 2, 0)
-        middle = time_ps + round(rng.uniform(-limit, limit))
-        expected.transitions[index][0] = middle
-        if width:
-            driven.transitions.append([middle - width // 2, IDLE])
-        driven.transitions.append([middle - width // 2 + width, level])
-    expected._check_order()
-    driven._check_order()
-    return expected, driven
-
-
-def reported(bench, expected):
-    """The expected words and activities with each S replaced by the tag the
-    decoder reported for it, where that tag lies within one clock of S, so
-    that the bench's exact checks of syncs, ends and holds apply."""
-    def tag_near(tag):
-        return next((sync["tag"] for sync in bench.syncs if abs(sync["tag"] - tag) <= TAG_TOLERANCE), tag)
-
-    return SimpleNamespace(
-        words=[dataclasses.replace(word, tag=tag_near(word.tag)) for word in expected.words],
-        activities=[dataclasses.replace(activity, first_mid_sync=tag_near(activity.first_mid_sync))
-                    if activity.synced else activity for activity in expected.activities])
-
-
-def check(bench, expected):
-    report = Report(words=len(expected.words))
-    bench._check_words(expected, report, TAG_TOLERANCE)
-    bench.check_counts(report)
-    seen = reported(bench, expected)
-    bench._check_syncs(seen, report)
-    bench._check_ends(seen, report)
-    bench._check_hold(seen, report, True)
-    return report
 
 
 async def start(dut):
@@ -85,7 +32,7 @@ async def run(bench, driven, expected, name):
 
 
 async def run_slowed(bench, rng, line, name, low=1, high=14, jitter_ps=0):
-    expected, driven = slowed(line, rng, low, high, jitter_ps)
+    expected, driven = displaced(line, rng, "uniform", jitter_ps, (low, high))
     await run(bench, driven, Reference(expected.events(), bench.clock), name)
 
 

@@ -1,0 +1,146 @@
+"""Zero-crossing displacement patterns for the decoder's jitter tests."""
+
+import copy
+import dataclasses
+from types import SimpleNamespace
+
+from bus import crossing_factors
+from dec_bench import Report
+from dec_ref import Reference
+from line import CLOCK_PS, HIGH, IDLE, LOW
+from test_dec import JITTER_PS, random_word, response_words
+
+# the shortest idle gap between responses: the hold of one response has
+# dropped 19 clocks after its end before the next onset raises it again
+MIN_GAP = 24
+
+# longest slow crossing, below the 16 idle clocks that end a response
+SLOW_WIDTH = 14
+
+# a slow crossing lies at the middle of its stretch, to one clock
+TAG_TOLERANCE = 1
+
+PLAIN_CASES = [
+    ("late_crossings", "late"),
+    ("early_crossings", "early"),
+    ("alternating_crossings", "alternating"),
+    ("early_and_late_runs", "runs"),
+    ("random_sign_crossings", "random_sign"),
+    ("uniform_crossings", "uniform"),
+]
+
+# test name, pattern, slow crossings
+CASES = ([(name, pattern, False) for name, pattern in PLAIN_CASES]
+         + [(f"slow_{name}", pattern, True) for name, pattern in PLAIN_CASES])
+
+
+def slow_widths(jitter_ps):
+    """Widths in clocks of a slow crossing whose stretch fits within twice the
+    peak displacement, or None where no stretch of a clock fits."""
+    high = min(SLOW_WIDTH, 2 * jitter_ps / CLOCK_PS)
+    if high < 1:
+        return None
+    return 1, high
+
+
+def displaced(line, rng, pattern, jitter_ps, widths=None):
+    """Expected and driven copies of a line.
+
+    The sign patterns move every zero crossing by exactly the peak, early or
+    late; onsets and ends are not zero crossings and stay in place. The
+    uniform pattern moves every transition, onsets and ends included, by its
+    own uniform offset. With widths, a crossing in the driven copy is an
+    idle stretch of that many clocks, and the expected copy has the crossing
+    at its middle. The stretch's far end then lies at the pattern's
+    displacement, so both ends stay within the peak."""
+    expected = copy.deepcopy(line)
+    driven = copy.deepcopy(line)
+    driven.transitions = []
+    signs = None if pattern == "uniform" else crossing_factors(pattern, rng)
+    levels = (HIGH, LOW)
+    for index, (time_ps, level) in enumerate(line.transitions):
+        before = line.transitions[index - 1][1] if index else IDLE
+        crossing = before in levels and level in levels
+        width = round(rng.uniform(*widths) * CLOCK_PS) if crossing and widths else 0
+        reach = max(jitter_ps - (width + 1) // 2, 0)
+        if signs is None:
+            shift = rng.uniform(-reach, reach)
+        elif crossing:
+            shift = next(signs) * reach
+        else:
+            shift = 0
+        middle = time_ps + round(shift)
+        expected.transitions[index][0] = middle
+        if width:
+            driven.transitions.append([middle - width // 2, IDLE])
+        driven.transitions.append([middle - width // 2 + width, level])
+    expected._check_order()
+    driven._check_order()
+    return expected, driven
+
+
+def reported(bench, expected):
+    """The expected words and activities with each S replaced by the tag the
+    decoder reported for it, where that tag lies within one clock of S, so
+    that the bench's exact checks of syncs, ends and holds apply."""
+    def tag_near(tag):
+        return next((sync["tag"] for sync in bench.syncs if abs(sync["tag"] - tag) <= TAG_TOLERANCE), tag)
+
+    return SimpleNamespace(
+        words=[dataclasses.replace(word, tag=tag_near(word.tag)) for word in expected.words],
+        activities=[dataclasses.replace(activity, first_mid_sync=tag_near(activity.first_mid_sync))
+                    if activity.synced else activity for activity in expected.activities])
+
+
+def check(bench, expected):
+    report = Report(words=len(expected.words))
+    bench._check_words(expected, report, TAG_TOLERANCE)
+    bench.check_counts(report)
+    seen = reported(bench, expected)
+    bench._check_syncs(seen, report)
+    bench._check_ends(seen, report)
+    bench._check_hold(seen, report, True)
+    return report
+
+
+def gap(rng, floor):
+    """Idle clocks before a response, from the floor upwards."""
+    draw = rng.random()
+    if draw < 0.3:
+        return rng.uniform(floor, floor + 16)
+    if draw < 0.5:
+        return rng.uniform(floor + 16, 150)
+    return rng.uniform(150, 600)
+
+
+def traffic(line, rng, words, floor):
+    """Responses of 1 to 33 contiguous words, most of them a status word and
+    data words, the rest words of either sync type."""
+    sent = 0
+    while sent < words:
+        count = min(rng.randint(1, 33), words - sent)
+        line.idle(gap(rng, floor))
+        if rng.random() < 0.25:
+            line.response([random_word(rng) for _ in range(count)])
+        else:
+            line.response(response_words(rng, count))
+        sent += count
+    line.idle(400)
+
+
+async def run_pattern(bench, rng, pattern, slow, jitter_ps, words):
+    """Drives one pattern and returns the report against the reference."""
+    floor = MIN_GAP
+    if pattern == "uniform":
+        # the uniform pattern moves ends and onsets as well
+        floor += 2 * jitter_ps / CLOCK_PS
+    line = bench.line()
+    traffic(line, rng, words, floor)
+    widths = slow_widths(jitter_ps) if slow else None
+    expected, driven = displaced(line, rng, pattern, jitter_ps, widths)
+    bench.clear()
+    await bench.drive(driven)
+    if widths:
+        return check(bench, Reference(expected.events(), bench.clock))
+    return bench.check(driven)
+
