@@ -6,14 +6,14 @@ CORNERS_RUN = $(if $(SIM_RUN),$(SIM_RUN),tools/cocotb-run.sh)
 CORNERS_SIM_ARGS = $(SIM_RANDOM_INIT_ARGS)
 CORNERS_TOP := tb_ep_bc
 CORNERS_FILELIST := dv/tb/tb.f
-CORNERS_MODULES := resets corners closure
+CORNERS_MODULES := resets corners closure jitter
 CORNERS_TARGETS := $(foreach module,$(CORNERS_MODULES),test-$(module))
 CORNERS_CMD = $(CORNERS_RUN) $(CORNERS_BUILD)/$(1) $(CORNERS_TOP) test_$(1) $(CORNERS_SEED) \
   $(CORNERS_FILELIST) $(CORNERS_SIM_ARGS)
 
 .PHONY: test-corners-all $(CORNERS_TARGETS)
 
-# both modules run, and the target fails at the end if either failed
+# every module runs, and the target fails at the end if any failed
 test-corners-all:
 	@status=0; \
 	$(foreach module,$(CORNERS_MODULES),$(call CORNERS_CMD,$(module)) || status=1;) \

@@ -1,9 +1,12 @@
+import itertools
 import random
-from dataclasses import dataclass
+from collections import Counter
+from dataclasses import dataclass, replace
 
 import cocotb
 
-from bus import (COMMAND, DATA, MID_PARITY, PERIOD_PS, SYNC_HALF, SYNC_TO_PARITY, LineDriver, jitter_edges, segments_to_edges, word_segments)
+from bus import (COMMAND, DATA, MID_PARITY, PERIOD_PS, SYNC_HALF, SYNC_TO_PARITY, WORD, LineDriver, jitter_edges,
+                 segments_to_edges, word_segments)
 
 BROADCAST = 31
 
@@ -93,6 +96,7 @@ class Reply:
     corruption: str = "parity"
     corrupt_word: int = 0
     jitter_ps: int = 0
+    jitter_pattern: str = None
     unsolicited: bool = False
 
 
@@ -221,6 +225,8 @@ class RtSet:
         self.own_starts = [dict(), dict()]
         self.pending = [None, None]
         self.problems = []
+        self.patterns = None
+        self.pattern_counts = Counter()
         for bus, monitor in enumerate(bench.lines):
             monitor.listeners.append(self.on_transmission)
 
@@ -231,6 +237,11 @@ class RtSet:
             terminal.sent.clear()
         self.pending = [None, None]
         self.problems.clear()
+
+    def pattern_replies(self, jitter_ps, patterns):
+        """From now on every reply without a crossing pattern of its own takes
+        the next of these patterns, at jitter_ps."""
+        self.patterns = (jitter_ps, itertools.cycle(patterns))
 
     def behave(self, rt, behaviour):
         self.terminals[rt].behaviour = behaviour
@@ -352,7 +363,16 @@ class RtSet:
             self.problems.append(f"RT {response.rt}: response time too short to answer")
             return
         edges = segments_to_edges(response_segments(response))
-        timed = jitter_edges(edges, start_ps, response.reply.jitter_ps, self.random, keep={1})
+        reply = response.reply
+        if self.patterns and not reply.jitter_pattern:
+            jitter_ps, patterns = self.patterns
+            reply = replace(reply, jitter_ps=jitter_ps, jitter_pattern=next(patterns))
+        if reply.jitter_pattern:
+            self.pattern_counts[reply.jitter_pattern] += 1
+            timed = self.patterned(edges, start_ps, reply)
+            mid_ps = dict(zip([offset for offset, _ in edges], [t for t, _ in timed])).get(SYNC_HALF, mid_ps)
+        else:
+            timed = jitter_edges(edges, start_ps, reply.jitter_ps, self.random, keep={1})
         driver = self.junk[response.bus] if response.junk else self.drivers[response.bus]
         if not response.junk:
             self.own_starts[response.bus][timed[0][0]] = response
@@ -361,3 +381,19 @@ class RtSet:
             Sent(response.rt, response.bus, pin_mid, [w[1] for w in response.words], response.reply.kind))
         cocotb.start_soon(driver.play(timed))
 
+    def patterned(self, edges, start_ps, reply):
+        """Every crossing at exactly the reply's jitter, in its pattern. The
+        mid-sync crossings of all words take the first one's displacement,
+        and the whole response moves back by that displacement in whole
+        clocks, so each S stays in the pin cycle that the response time names
+        and on the 1280-clock grid that the model keeps."""
+        offsets = {offset: k for k, (offset, _) in enumerate(edges)}
+        mids = [offsets[offset] for offset in range(SYNC_HALF, edges[-1][0], WORD) if offset in offsets]
+        timed = jitter_edges(edges, start_ps, reply.jitter_ps, self.random, pattern=reply.jitter_pattern,
+                             tied=set(mids))
+        if not mids:
+            return timed
+        first = mids[0]
+        shift = timed[first][0] - (start_ps + edges[first][0] * PERIOD_PS)
+        whole = round(shift / PERIOD_PS) * PERIOD_PS
+        return [(t - whole, level) for t, level in timed]
