@@ -34,7 +34,7 @@ module ep_mnch_dec
   // a found sync whose first half is this close to nominal moves the grid
   // halfway between its two crossings, like a contiguous one
   localparam int unsigned PinLowClks = MidSyncClks - HalfBitClks / 2;
-  localparam int unsigned PinHighClks = MidSyncClks + HalfBitClks / 2 - 1;
+  localparam int unsigned PinHighClks = MidSyncClks + HalfBitClks / 2;
 
   // decision hold: a sync half lasts at most 111 clocks with full jitter
   localparam int unsigned JitterHalfMaxClks = 111;
@@ -42,13 +42,19 @@ module ep_mnch_dec
   localparam int unsigned HuntConfirmClks = 2 * ConfirmClks;
   localparam int unsigned CrossingConfirmClks = ConfirmClks - MaxCrossingLag;
 
-  // half-bit grid: a slot is one half-bit, numbered from the start of the sync
+  // half-bit grid: a slot is one half-bit, numbered from the start of the
+  // sync, and the phase counts sixteenths of a clock
+  localparam int unsigned FracW = 4;
   localparam int unsigned WordSlots = WordClks / HalfBitClks;
   localparam int unsigned SlotW = $clog2(WordSlots);
-  localparam int unsigned PhaseW = $clog2(2 * HalfBitClks);
+  localparam int unsigned ClkW = $clog2(HalfBitClks);
+  localparam int unsigned PhaseW = ClkW + FracW;
   localparam int unsigned GridW = SlotW + PhaseW;
-  localparam int unsigned RunW = SlotW + PhaseW - 1;
+  localparam int unsigned RunW = SlotW + ClkW;
   localparam int unsigned SyncOffsetW = PhaseW + 2;
+  localparam int unsigned TrackedW = 3;
+  localparam int unsigned ShiftW = 3;
+  localparam int unsigned SumW = 6;
   localparam int unsigned SecondW = $clog2(ConfirmClks + 1);
   localparam int unsigned LevelW = $clog2(FirstHalfMaxClks + MaxCrossingLag + 1);
   localparam int unsigned DecideW = $clog2(DecisionClks);
@@ -59,10 +65,16 @@ module ep_mnch_dec
   localparam logic [SlotW-1:0] MidSyncSlot = SlotW'(MidSyncClks / HalfBitClks);
   localparam logic [SlotW-1:0] FirstDataSlot = SlotW'(2 * MidSyncClks / HalfBitClks);
   localparam logic [SlotW-1:0] LastSlot = SlotW'(WordSlots - 1);
-  localparam logic [PhaseW-1:0] PhaseStep = PhaseW'(2);
-  localparam logic signed [SyncOffsetW-1:0] SyncOffsetMax = SyncOffsetW'(HalfBitClks - 1);
-  localparam logic signed [SyncOffsetW-1:0] SyncOffsetMin = -SyncOffsetW'(HalfBitClks);
-  localparam logic [PhaseW-2:0] CentreClk = (PhaseW - 1)'(HalfBitClks / 2);
+  localparam logic [PhaseW-1:0] PhaseStep = PhaseW'(1 << FracW);
+  localparam logic signed [SyncOffsetW-1:0] SyncOffsetMax = SyncOffsetW'((HalfBitClks / 2 << FracW) - 1);
+  localparam logic signed [SyncOffsetW-1:0] SyncOffsetMin = -SyncOffsetW'(HalfBitClks / 2 << FracW);
+  localparam logic [PhaseW-1:0] HalfSlot = PhaseW'(HalfBitClks / 2 << FracW);
+
+  // each half-bit level is the majority of the samples in the middle half of its slot
+  localparam logic [ClkW-1:0] WindowFirstClk = ClkW'(HalfBitClks / 4);
+  localparam logic [ClkW-1:0] WindowEndClk = ClkW'(3 * HalfBitClks / 4);
+  localparam logic signed [SumW-1:0] SumMax = SumW'((1 << (SumW - 1)) - 1);
+  localparam logic signed [SumW-1:0] SumMin = -SumMax;
 
   // the blanking tail is counted from the pins, behind the input latency
   localparam int unsigned BlankLoad = DecBlankClks + DecInputLatency;
@@ -169,13 +181,36 @@ module ep_mnch_dec
   logic [PhaseW-1:0] phase_d;
   logic [SlotW-1:0] slot_q;
   logic [SlotW-1:0] slot_d;
+  logic [ClkW-1:0] phase_clk;
   logic [PhaseW-1:0] crossing_phase;
   logic signed [SyncOffsetW-1:0] sync_offset;
   logic signed [PhaseW-1:0] phase_error;
+  logic signed [PhaseW:0] phase_rounded;
+  logic signed [PhaseW-1:0] correction_d;
+  logic signed [PhaseW-1:0] correction_q;
+  logic [TrackedW-1:0] tracked_q;
+  logic [TrackedW-1:0] tracked_d;
+  logic [ShiftW-1:0] track_shift;
+  logic track;
+  logic crossing_wrapped;
+  logic late_mid;
+  logic [SlotW-1:0] crossing_slot;
+  logic [SlotW-1:0] mid_slot_q;
+  logic [SlotW-1:0] mid_slot_d;
   logic [PhaseW:0] phase_base;
   logic [PhaseW:0] phase_sum;
   logic found_pinned;
   logic [GridW-1:0] found_grid;
+
+  // half-bit majority
+  logic decided_q;
+  logic decided_d;
+  logic in_window;
+  logic window_end;
+  logic signed [SumW-1:0] level_sum_q;
+  logic signed [SumW-1:0] level_sum_d;
+  logic signed [SumW-1:0] level_step;
+  line_e half_level;
 
   // word being assembled
   chip_time_t tag_q;
@@ -205,7 +240,6 @@ module ep_mnch_dec
   logic [DecideW-1:0] onset_decide;
   logic signal;
   logic crossing;
-  logic centre;
   logic [RunW-1:0] first_clks;
   logic [RunW-1:0] event_clks;
   logic [LevelW-1:0] first_half;
@@ -246,8 +280,8 @@ module ep_mnch_dec
     end
   end
   assign crossing = line_change && signal;
-  assign centre = (phase_q[PhaseW-1:1] == CentreClk);
-  assign first_clks = {slot_q, phase_q[PhaseW-1:1]};
+  assign phase_clk = phase_q[PhaseW-1:FracW];
+  assign first_clks = {slot_q, phase_clk};
   assign event_clks = first_clks - RunW'(line_lag);
 
   // length of every bus level, for the sync hunt
@@ -330,7 +364,7 @@ module ep_mnch_dec
           deliver = 1'b1;
           short_word = 1'b1;
           listen = 1'b1;
-        end else if (centre && (slot_q >= FirstDataSlot)) begin
+        end else if (window_end && (slot_q >= FirstDataSlot)) begin
           sample = 1'b1;
           if (slot_q == LastSlot) begin
             state_d = ST_TAIL;
@@ -345,7 +379,7 @@ module ep_mnch_dec
           listen  = 1'b1;
         end else begin
           grid_follow = crossing;
-          if (centre && (slot_q == '0)) begin
+          if (window_end && (slot_q == '0)) begin
             if (signal) begin
               pending_d = 1'b1;
               state_d   = ST_FIRST;
@@ -419,15 +453,41 @@ module ep_mnch_dec
   assign second_margin = ReleaseW'(second_q) + ReleaseW'(decide_q);
 
   // grid tracking
-  // every crossing moves the grid halfway towards itself; the mid-sync
-  // crossing of a contiguous word is pinned to its own grid point, early or late
-  assign crossing_phase = phase_q - {line_lag, 1'b0};
-  assign sync_offset = SyncOffsetW'(phase_q) - SyncOffsetW'({line_lag, 1'b0})
-                     - ((slot_q == MidSyncSlot) ? SyncOffsetW'(0) : SyncOffsetW'(2 * HalfBitClks));
+  // every crossing moves the grid towards itself by a gain that starts at a
+  // half after a found sync and falls to a sixteenth, so the grid follows the
+  // mean of the crossings rather than each one; the mid-sync crossing of a
+  // contiguous word counts as one more crossing, limited to half a slot
+  assign crossing_phase = phase_q - PhaseW'({line_lag, FracW'(0)});
+  assign sync_offset = SyncOffsetW'(phase_q) - SyncOffsetW'({line_lag, FracW'(0)})
+                     - ((slot_q == MidSyncSlot) ? SyncOffsetW'(0) : SyncOffsetW'(HalfBitClks << FracW));
+  assign track = grid_follow || sync_pinned;
+
+  // a crossing belongs to the nearest grid point, except that one within a
+  // clock after the middle of a second half-bit is its late mid-bit crossing
+  // while that has not been seen; a bit without a mid-bit crossing is a
+  // Manchester error anyway, so this settles the tie where a run of early
+  // crossings meets a late one
+  assign crossing_wrapped = (phase_q < PhaseW'({line_lag, FracW'(0)}));
+  assign late_mid = grid_follow && (state_q == ST_DATA) && slot_q[0] && (mid_slot_q != slot_q)
+                  && !crossing_wrapped && (crossing_phase >= HalfSlot)
+                  && (crossing_phase < HalfSlot + PhaseStep);
+  assign crossing_slot = (crossing_phase[PhaseW-1] && !crossing_wrapped && !late_mid)
+                       ? slot_q + SlotW'(1) : slot_q;
+
+  always_comb begin
+    mid_slot_d = mid_slot_q;
+    if (sync_found) begin
+      mid_slot_d = '0;
+    end else if (grid_follow && (state_q == ST_DATA) && crossing_slot[0]) begin
+      mid_slot_d = crossing_slot;
+    end
+  end
 
   always_comb begin
     phase_error = crossing_phase;
-    if (sync_pinned) begin
+    if (late_mid) begin
+      phase_error = PhaseW'(SyncOffsetMax);
+    end else if (sync_pinned) begin
       if (sync_offset > SyncOffsetMax) begin
         phase_error = PhaseW'(SyncOffsetMax);
       end else if (sync_offset < SyncOffsetMin) begin
@@ -438,17 +498,38 @@ module ep_mnch_dec
     end
   end
 
-  assign phase_base = (grid_follow || sync_pinned)
-                    ? {1'b0, phase_q} - {{2{phase_error[PhaseW-1]}}, phase_error[PhaseW-1:1]}
-                    : {1'b0, phase_q};
+  always_comb begin
+    unique case (tracked_q)
+      3'd0: track_shift = ShiftW'(1);
+      3'd1, 3'd2: track_shift = ShiftW'(2);
+      3'd7: track_shift = ShiftW'(4);
+      default: track_shift = ShiftW'(3);
+    endcase
+  end
+
+  // the correction is rounded and applied one cycle later, to keep the
+  // rounding and shift off the phase adder
+  assign phase_rounded = (PhaseW + 1)'(phase_error) + ((PhaseW + 1)'(1) << (track_shift - ShiftW'(1)));
+  assign correction_d = track ? PhaseW'(phase_rounded >>> track_shift) : '0;
+
+  always_comb begin
+    tracked_d = tracked_q;
+    if (sync_found) begin
+      tracked_d = '0;
+    end else if (track && (tracked_q != '1)) begin
+      tracked_d = tracked_q + TrackedW'(1);
+    end
+  end
+
+  assign phase_base = {1'b0, phase_q} - {correction_q[PhaseW-1], correction_q};
   assign phase_sum = phase_base + {1'b0, PhaseStep};
 
   // a found sync starts the grid at its mid-sync crossing, moved by half the
-  // error of its first half when that half is near nominal
+  // error of its first half when that half is within the jitter limit
   assign found_pinned = (first_half >= LevelW'(PinLowClks)) && (first_half <= LevelW'(PinHighClks));
-  assign found_grid = GridW'({MidSyncSlot, PhaseW'(0)}) + GridW'({line_lag, 1'b0})
+  assign found_grid = GridW'({MidSyncSlot, PhaseW'(0)}) + GridW'({line_lag, FracW'(0)})
                     + GridW'(PhaseStep)
-                    + (found_pinned ? GridW'(first_half) - GridW'(MidSyncClks) : '0);
+                    + (found_pinned ? (GridW'(first_half) - GridW'(MidSyncClks)) << (FracW - 1) : '0);
 
   always_comb begin
     phase_d = phase_sum[PhaseW-1:0];
@@ -461,12 +542,50 @@ module ep_mnch_dec
     end
   end
 
-  // bit decision from the two half-bit samples
+  // half-bit majority
+  // samples from a quarter to three quarters of a slot are summed, once per
+  // slot even where the grid steps back over the window
+  assign in_window  = !decided_q && (phase_clk >= WindowFirstClk) && (phase_clk < WindowEndClk);
+  assign window_end = !decided_q && (phase_clk >= WindowEndClk);
+
+  always_comb begin
+    unique case (line)
+      LINE_HIGH: level_step = SumW'(1);
+      LINE_LOW:  level_step = -SumW'(1);
+      default:   level_step = '0;
+    endcase
+  end
+
+  always_comb begin
+    level_sum_d = level_sum_q;
+    decided_d   = decided_q || window_end;
+    if (phase_sum[PhaseW] || sync_found) begin
+      level_sum_d = '0;
+      decided_d   = 1'b0;
+    end else if (window_end) begin
+      level_sum_d = '0;
+    end else if (in_window && !(level_sum_q == SumMax && level_step > 0)
+                 && !(level_sum_q == SumMin && level_step < 0)) begin
+      level_sum_d = level_sum_q + level_step;
+    end
+  end
+
+  always_comb begin
+    if (level_sum_q > 0) begin
+      half_level = LINE_HIGH;
+    end else if (level_sum_q < 0) begin
+      half_level = LINE_LOW;
+    end else begin
+      half_level = LINE_BAD;
+    end
+  end
+
+  // bit decision from the two half-bit levels
   assign bit_index = BitIndexW'((slot_q - FirstDataSlot) >> 1);
   assign data_index = DataIndexW'(DataBits - 1) - bit_index[DataIndexW-1:0];
   assign bit_value = (first_half_q == LINE_HIGH);
-  assign bit_valid = ((first_half_q == LINE_HIGH) && (line == LINE_LOW))
-                  || ((first_half_q == LINE_LOW) && (line == LINE_HIGH));
+  assign bit_valid = ((first_half_q == LINE_HIGH) && (half_level == LINE_LOW))
+                  || ((first_half_q == LINE_LOW) && (half_level == LINE_HIGH));
 
   always_comb begin
     word_d = '0;
@@ -491,6 +610,11 @@ module ep_mnch_dec
       decide_q <= '0;
       phase_q <= '0;
       slot_q <= '0;
+      correction_q <= '0;
+      tracked_q <= '0;
+      decided_q <= 1'b0;
+      level_sum_q <= '0;
+      mid_slot_q <= '0;
     end else begin
       state_q <= state_d;
       pending_q <= pending_d;
@@ -502,6 +626,11 @@ module ep_mnch_dec
       decide_q <= decide_d;
       phase_q <= phase_d;
       slot_q <= slot_d;
+      correction_q <= sync_found ? '0 : correction_d;
+      tracked_q <= tracked_d;
+      decided_q <= decided_d;
+      level_sum_q <= level_sum_d;
+      mid_slot_q <= mid_slot_d;
     end
   end
 
@@ -524,7 +653,7 @@ module ep_mnch_dec
       err_manchester_q <= 1'b0;
     end else if (sample) begin
       if (!slot_q[0]) begin
-        first_half_q <= line;
+        first_half_q <= half_level;
       end else begin
         if (!bit_valid) begin
           err_manchester_q <= 1'b1;
@@ -646,6 +775,23 @@ module ep_mnch_dec
   `EP_ASSERT(ReceivingInWord_A, state_q inside {ST_DATA, ST_TAIL} |-> receiving_q, clk_i, checked)
   `EP_ASSERT(FirstAfterWord_A, state_q == ST_FIRST |-> receiving_q, clk_i, checked)
   `EP_ASSERT(SlotInWord_A, slot_q < SlotW'(WordSlots), clk_i, checked)
+
+  // grid and half-bit majority
+  localparam logic signed [PhaseW-1:0] CorrectionMax = PhaseW'(HalfBitClks / 4 << FracW);
+  logic grid_wrap;
+  assign grid_wrap = phase_sum[PhaseW] || sync_found;
+
+  `EP_ASSERT(CorrectionBounded_A,
+             (correction_q <= CorrectionMax) && (correction_q >= -CorrectionMax), clk_i, checked)
+  `EP_ASSERT(DecisionInEverySlot_A,
+             (state_q == ST_DATA) && !blanked && grid_wrap |-> decided_q || window_end, clk_i,
+             checked)
+  `EP_ASSERT(DecidedPastWindow_A, decided_q && !grid_wrap |=> phase_clk >= WindowEndClk, clk_i,
+             checked)
+  `EP_ASSERT(WindowEndsOnce_A, window_end && !grid_wrap |=> !window_end, clk_i, checked)
+  `EP_ASSERT(LateMidInSecondHalf_A, late_mid |-> slot_q[0] && (crossing_slot == slot_q), clk_i,
+             checked)
+  `EP_ASSERT(TrackingRestartsAtFound_A, sync_found |=> tracked_q == '0, clk_i, checked)
   `EP_ASSERT_KNOWN(BlankKnown_A, blank_i, clk_i, checked)
   `EP_ASSERT_KNOWN(ControlKnown_A, {sync_valid_o, word_valid_o, hold_o, receiving_o, end_o}, clk_i,
                    checked)
@@ -668,6 +814,12 @@ module ep_mnch_dec
   `EP_COVER(EarlyOnset_C, early_onset, clk_i, checked)
   `EP_COVER(BlankedWhileReceiving_C, receiving_q && blank_i, clk_i, checked)
   `EP_COVER(BridgedCrossing_C, crossing && (line_lag != '0) && (state_q == ST_DATA), clk_i, checked)
+  `EP_COVER(LateMidCrossing_C, late_mid, clk_i, checked)
+  `EP_COVER(SteadyGain_C, track && (tracked_q == '1) && (state_q == ST_DATA), clk_i, checked)
+  `EP_COVER(WindowStretched_C, in_window && (correction_q > 0), clk_i, checked)
+  `EP_COVER(HalfWithoutMajority_C, sample && (half_level == LINE_BAD), clk_i, checked)
+  `EP_COVER(CrossingAtHalfSlot_C, grid_follow && (phase_error == PhaseW'(SyncOffsetMin)), clk_i,
+            checked)
 `endif
 
 endmodule
