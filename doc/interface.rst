@@ -99,6 +99,11 @@ two bus levels, as a slow transceiver shows at a zero crossing, do not make
 the line idle, and the crossing is then taken at the middle of that stretch,
 whose two ends must stay within the jitter limit of the nominal crossing.
 
+Bits are decided on a half-bit grid that starts at the sync and follows the
+mean of the zero crossings. The level of a half-bit is the majority of the
+bus levels sampled from 8 to 23 clocks after its start on that grid, and a
+bit has a Manchester error when its two halves do not have opposite levels.
+
 A received word is invalid if it has a Manchester error, a parity error or
 the wrong bit count. Words are contiguous when each sync begins where the
 previous word's parity ends. A response ends when the line goes idle after a

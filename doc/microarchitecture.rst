@@ -205,6 +205,68 @@ Decoder
 * ``blank`` (the own encoder's ``active``) makes the decoder ignore its input
   while the encoder transmits and for ``DecBlankClks`` after.
 
+Half-bit grid and bit decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits are decided on a grid of half-bit slots, numbered from the start of the
+sync, whose phase is kept in sixteenths of a clock. A sync found on an idle or
+noisy line starts the grid at its mid-sync crossing. When the first sync half
+lasted 80 to 112 clocks, the grid point is moved by half the error of that
+half, which places it midway between the sync's two crossings.
+
+Every later zero crossing is taken for the nearest grid point and moves the
+grid towards itself by a fraction of its distance from that point. The
+fraction falls with the number of crossings since the grid was started, so
+the grid settles on the mean of the crossings instead of following each one:
+
+============================== ========
+Crossings since the found sync Fraction
+============================== ========
+first                          1/2
+second and third               1/4
+fourth to seventh              1/8
+eighth and later               1/16
+============================== ========
+
+The correction is rounded to the phase step and applied one clock after the
+crossing, which keeps the shift and rounding off the phase adder. A slow
+crossing counts at the middle of its idle stretch. The mid-sync crossing of a
+contiguous word counts as one more crossing at the running fraction, with its
+distance limited to half a slot, so the grid carries on from the previous
+word.
+
+Crossings can be 16 clocks from their grid point when a run of crossings
+displaced one way by the full jitter is followed by one displaced the other
+way, and such a crossing lies at the middle of its slot. A crossing less than
+one clock after the middle of a bit's second half is therefore taken for the
+late mid-bit crossing of that bit when no crossing has yet been taken for that
+point. A bit without its mid-bit crossing would be a Manchester error, so this
+choice is never wrong for a valid word.
+
+Each half-bit level is the majority of the bus levels sampled from clock 8 to
+clock 23 of its slot. A crossing therefore changes a half-bit only when it
+lies more than 16 clocks from its grid point, and a filtered pulse shorter
+than 8 clocks inside the window cannot change it. The window closes once per
+slot. A correction in the window stretches or shortens it, so a late crossing
+also lengthens the window on the side of the new level. A half-bit with no
+majority has no level. A bit is valid when its two halves have opposite
+levels, and its value is the level of the first half.
+
+The grid sets no output time. Tags are taken from the mid-sync crossing
+itself, and the confirmation, word end and hold count from the tag, so
+``DecInputLatency``, ``DecConfirmDelay`` and ``DecEndDelay`` do not depend on
+the bit decision.
+
+A decoder that decides each half-bit within its own bit time cannot place a
+crossing that is displaced against all crossings before it by twice the
+jitter limit. After a found sync only two crossings have set the grid. When
+both are displaced by +120 ns or both by -120 ns and the first data crossing
+by the opposite amount, that crossing lies 15.4 clocks from the grid, within
+sampling of the middle of its slot, and either reading of it fits the
+crossings seen so far. When the onset keeps its nominal time, as in the sign
+patterns of the decoder's testbench, the grid starts within half the jitter
+limit of the nominal grid and that crossing lies at most 11.5 clocks from it.
+
 Ends, ping-pong and health
 --------------------------
 
