@@ -7,7 +7,7 @@ from types import SimpleNamespace
 from bus import crossing_factors
 from dec_bench import Report
 from dec_ref import Reference
-from line import CLOCK_PS, HIGH, IDLE, LOW
+from line import CLOCK_PS, HIGH, IDLE, LOW, off_edge
 from test_dec import JITTER_PS, random_word, response_words
 
 # the shortest idle gap between responses: the hold of one response has
@@ -79,12 +79,12 @@ def displaced(line, rng, pattern, jitter_ps, widths=None):
     return expected, driven
 
 
-def reported(bench, expected):
+def reported(bench, expected, tolerance):
     """The expected words and activities with each S replaced by the tag the
-    decoder reported for it, where that tag lies within one clock of S, so
-    that the bench's exact checks of syncs, ends and holds apply."""
+    decoder reported for it, where that tag lies within the tolerance of S,
+    so that the bench's exact checks of syncs, ends and holds apply."""
     def tag_near(tag):
-        return next((sync["tag"] for sync in bench.syncs if abs(sync["tag"] - tag) <= TAG_TOLERANCE), tag)
+        return next((sync["tag"] for sync in bench.syncs if abs(sync["tag"] - tag) <= tolerance), tag)
 
     return SimpleNamespace(
         words=[dataclasses.replace(word, tag=tag_near(word.tag)) for word in expected.words],
@@ -92,11 +92,31 @@ def reported(bench, expected):
                     if activity.synced else activity for activity in expected.activities])
 
 
-def check(bench, expected):
+def as_sent(clock, line, moved):
+    """The words and activities of a line as sent, each time point taken from
+    the moved copy. Every word's content then comes from the undisplaced
+    line, which holds at any displacement."""
+    reference = Reference(line.events(), clock)
+
+    def cycle(time_ps):
+        return clock.cycle(clock.clocks(off_edge(time_ps)))
+
+    moved_cycle = {cycle(time_ps): cycle(change[0]) for (time_ps, _), change in
+                   zip(line.transitions, moved.transitions)}
+    moved_cycle[None] = None
+    return SimpleNamespace(
+        words=[dataclasses.replace(word, tag=moved_cycle[word.tag]) for word in reference.words],
+        activities=[dataclasses.replace(activity, onset=moved_cycle[activity.onset],
+                                        idle=moved_cycle[activity.idle],
+                                        first_mid_sync=moved_cycle[activity.first_mid_sync])
+                    for activity in reference.activities])
+
+
+def check(bench, expected, tolerance=TAG_TOLERANCE):
     report = Report(words=len(expected.words))
-    bench._check_words(expected, report, TAG_TOLERANCE)
+    bench._check_words(expected, report, tolerance)
     bench.check_counts(report)
-    seen = reported(bench, expected)
+    seen = reported(bench, expected, tolerance)
     bench._check_syncs(seen, report)
     bench._check_ends(seen, report)
     bench._check_hold(seen, report, True)
@@ -137,10 +157,8 @@ async def run_pattern(bench, rng, pattern, slow, jitter_ps, words):
     line = bench.line()
     traffic(line, rng, words, floor)
     widths = slow_widths(jitter_ps) if slow else None
-    expected, driven = displaced(line, rng, pattern, jitter_ps, widths)
+    moved, driven = displaced(line, rng, pattern, jitter_ps, widths)
     bench.clear()
     await bench.drive(driven)
-    if widths:
-        return check(bench, Reference(expected.events(), bench.clock))
-    return bench.check(driven)
+    return check(bench, as_sent(bench.clock, line, moved), TAG_TOLERANCE if widths else 0)
 

@@ -20,8 +20,8 @@ WORDS = int(os.environ.get("DEC_SWEEP_WORDS", "2000"))
 COARSE_PS = 10_000
 FINE_PS = 2_000
 
-# past about 200 ns a half-bit can shrink under the glitch filter, and past
-# 250 ns the reference can no longer name a crossing's half-bit
+# past about 200 ns two crossings moved toward each other leave a half-bit
+# near the 4-clock glitch filter
 CEILING_PS = 200_000
 
 
