@@ -52,8 +52,6 @@ module ep_mnch_dec
   localparam int unsigned GridW = SlotW + PhaseW;
   localparam int unsigned RunW = SlotW + ClkW;
   localparam int unsigned SyncOffsetW = PhaseW + 2;
-  localparam int unsigned TrackedW = 3;
-  localparam int unsigned ShiftW = 3;
   localparam int unsigned SumW = 6;
   localparam int unsigned SecondW = $clog2(ConfirmClks + 1);
   localparam int unsigned LevelW = $clog2(FirstHalfMaxClks + MaxCrossingLag + 1);
@@ -185,12 +183,17 @@ module ep_mnch_dec
   logic [PhaseW-1:0] crossing_phase;
   logic signed [SyncOffsetW-1:0] sync_offset;
   logic signed [PhaseW-1:0] phase_error;
-  logic signed [PhaseW:0] phase_rounded;
+  logic signed [PhaseW+1:0] error_wide;
+  logic signed [PhaseW+1:0] spread_wide;
+  logic signed [PhaseW+1:0] beyond_late;
+  logic signed [PhaseW+1:0] beyond_early;
   logic signed [PhaseW-1:0] correction_d;
   logic signed [PhaseW-1:0] correction_q;
-  logic [TrackedW-1:0] tracked_q;
-  logic [TrackedW-1:0] tracked_d;
-  logic [ShiftW-1:0] track_shift;
+  logic [PhaseW-1:0] spread_q;
+  logic [PhaseW-1:0] spread_d;
+  logic [PhaseW-1:0] spread_next;
+  logic [PhaseW-1:0] found_spread;
+  logic [LevelW-1:0] first_half_error;
   logic track;
   logic crossing_wrapped;
   logic late_mid;
@@ -453,10 +456,9 @@ module ep_mnch_dec
   assign second_margin = ReleaseW'(second_q) + ReleaseW'(decide_q);
 
   // grid tracking
-  // every crossing moves the grid towards itself by a gain that starts at a
-  // half after a found sync and falls to a sixteenth, so the grid follows the
-  // mean of the crossings rather than each one; the mid-sync crossing of a
-  // contiguous word counts as one more crossing, limited to half a slot
+  // the grid is kept in the middle of the spread of the crossings it has taken;
+  // the mid-sync crossing of a contiguous word counts as one more crossing,
+  // limited to half a slot
   assign crossing_phase = phase_q - PhaseW'({line_lag, FracW'(0)});
   assign sync_offset = SyncOffsetW'(phase_q) - SyncOffsetW'({line_lag, FracW'(0)})
                      - ((slot_q == MidSyncSlot) ? SyncOffsetW'(0) : SyncOffsetW'(HalfBitClks << FracW));
@@ -498,26 +500,40 @@ module ep_mnch_dec
     end
   end
 
+  // a crossing inside the spread leaves the grid; one outside it moves that
+  // edge of the spread out to itself and the grid by half the step; the spread
+  // shrinks by one phase step at every crossing, so drift and old runs fade
+  assign error_wide   = {{2{phase_error[PhaseW-1]}}, phase_error};
+  assign spread_wide  = $signed({2'b00, spread_q});
+  assign beyond_late  = error_wide - spread_wide;
+  assign beyond_early = error_wide + spread_wide;
+
   always_comb begin
-    unique case (tracked_q)
-      3'd0: track_shift = ShiftW'(1);
-      3'd1, 3'd2: track_shift = ShiftW'(2);
-      3'd7: track_shift = ShiftW'(4);
-      default: track_shift = ShiftW'(3);
-    endcase
+    correction_d = '0;
+    spread_next  = spread_q;
+    if (beyond_late > 0) begin
+      correction_d = PhaseW'((beyond_late + (PhaseW + 2)'(1)) >>> 1);
+      spread_next  = PhaseW'(beyond_early >>> 1);
+    end else if (beyond_early < 0) begin
+      correction_d = PhaseW'(beyond_early >>> 1);
+      spread_next  = PhaseW'((-beyond_late) >>> 1);
+    end
+    if (!track) begin
+      correction_d = '0;
+    end
   end
 
-  // the correction is rounded and applied one cycle later, to keep the
-  // rounding and shift off the phase adder
-  assign phase_rounded = (PhaseW + 1)'(phase_error) + ((PhaseW + 1)'(1) << (track_shift - ShiftW'(1)));
-  assign correction_d = track ? PhaseW'(phase_rounded >>> track_shift) : '0;
+  // a found sync starts the spread from the sync's two crossings
+  assign first_half_error = (first_half >= LevelW'(MidSyncClks))
+                          ? first_half - LevelW'(MidSyncClks) : LevelW'(MidSyncClks) - first_half;
+  assign found_spread = found_pinned ? PhaseW'(first_half_error) << (FracW - 1) : '0;
 
   always_comb begin
-    tracked_d = tracked_q;
+    spread_d = spread_q;
     if (sync_found) begin
-      tracked_d = '0;
-    end else if (track && (tracked_q != '1)) begin
-      tracked_d = tracked_q + TrackedW'(1);
+      spread_d = found_spread;
+    end else if (track) begin
+      spread_d = (spread_next == '0) ? '0 : spread_next - PhaseW'(1);
     end
   end
 
@@ -611,7 +627,7 @@ module ep_mnch_dec
       phase_q <= '0;
       slot_q <= '0;
       correction_q <= '0;
-      tracked_q <= '0;
+      spread_q <= '0;
       decided_q <= 1'b0;
       level_sum_q <= '0;
       mid_slot_q <= '0;
@@ -627,7 +643,7 @@ module ep_mnch_dec
       phase_q <= phase_d;
       slot_q <= slot_d;
       correction_q <= sync_found ? '0 : correction_d;
-      tracked_q <= tracked_d;
+      spread_q <= spread_d;
       decided_q <= decided_d;
       level_sum_q <= level_sum_d;
       mid_slot_q <= mid_slot_d;
@@ -791,7 +807,10 @@ module ep_mnch_dec
   `EP_ASSERT(WindowEndsOnce_A, window_end && !grid_wrap |=> !window_end, clk_i, checked)
   `EP_ASSERT(LateMidInSecondHalf_A, late_mid |-> slot_q[0] && (crossing_slot == slot_q), clk_i,
              checked)
-  `EP_ASSERT(TrackingRestartsAtFound_A, sync_found |=> tracked_q == '0, clk_i, checked)
+  `EP_ASSERT(InsideSpreadHolds_A,
+             track && (beyond_late <= 0) && (beyond_early >= 0) |=> correction_q == '0, clk_i,
+             checked)
+  `EP_ASSERT(SpreadWithinSlot_A, spread_q <= PhaseW'(HalfSlot), clk_i, checked)
   `EP_ASSERT_KNOWN(BlankKnown_A, blank_i, clk_i, checked)
   `EP_ASSERT_KNOWN(ControlKnown_A, {sync_valid_o, word_valid_o, hold_o, receiving_o, end_o}, clk_i,
                    checked)
@@ -815,7 +834,8 @@ module ep_mnch_dec
   `EP_COVER(BlankedWhileReceiving_C, receiving_q && blank_i, clk_i, checked)
   `EP_COVER(BridgedCrossing_C, crossing && (line_lag != '0) && (state_q == ST_DATA), clk_i, checked)
   `EP_COVER(LateMidCrossing_C, late_mid, clk_i, checked)
-  `EP_COVER(SteadyGain_C, track && (tracked_q == '1) && (state_q == ST_DATA), clk_i, checked)
+  `EP_COVER(SpreadAtJitterLimit_C,
+            track && (spread_q >= PhaseW'(7 << FracW)) && (state_q == ST_DATA), clk_i, checked)
   `EP_COVER(WindowStretched_C, in_window && (correction_q > 0), clk_i, checked)
   `EP_COVER(HalfWithoutMajority_C, sample && (half_level == LINE_BAD), clk_i, checked)
   `EP_COVER(CrossingAtHalfSlot_C, grid_follow && (phase_error == PhaseW'(SyncOffsetMin)), clk_i,
