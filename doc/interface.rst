@@ -99,8 +99,8 @@ two bus levels, as a slow transceiver shows at a zero crossing, do not make
 the line idle, and the crossing is then taken at the middle of that stretch,
 whose two ends must stay within the jitter limit of the nominal crossing.
 
-Bits are decided on a half-bit grid that starts at the sync and follows the
-mean of the zero crossings. The level of a half-bit is the majority of the
+Bits are decided on a half-bit grid that starts at the sync and is kept in
+the middle of the spread of the zero crossings. The level of a half-bit is the majority of the
 bus levels sampled from 8 to 23 clocks after its start on that grid, and a
 bit has a Manchester error when its two halves do not have opposite levels.
 

@@ -214,26 +214,23 @@ noisy line starts the grid at its mid-sync crossing. When the first sync half
 lasted 80 to 112 clocks, the grid point is moved by half the error of that
 half, which places it midway between the sync's two crossings.
 
-Every later zero crossing is taken for the nearest grid point and moves the
-grid towards itself by a fraction of its distance from that point. The
-fraction falls with the number of crossings since the grid was started, so
-the grid settles on the mean of the crossings instead of following each one:
+Every later zero crossing is taken for the nearest grid point, and its
+distance from that point (its error) steers the grid. The grid is kept in
+the middle of the spread of the errors it has taken, which for jitter with a
+fixed bound puts it on the nominal grid as soon as crossings at both ends of
+the bound have been seen. A found sync starts the spread at half the
+difference between its two crossings. A crossing whose error lies inside the
+spread leaves the grid alone. One outside it moves that edge of the spread
+out to the error and the grid by half that step, so the grid moves at most 8
+clocks for one crossing. The spread shrinks by one phase step (1/16 clock) at
+every crossing, so a frequency offset of the sender and a long run of
+crossings displaced one way are followed.
 
-============================== ========
-Crossings since the found sync Fraction
-============================== ========
-first                          1/2
-second and third               1/4
-fourth to seventh              1/8
-eighth and later               1/16
-============================== ========
-
-The correction is rounded to the phase step and applied one clock after the
-crossing, which keeps the shift and rounding off the phase adder. A slow
-crossing counts at the middle of its idle stretch. The mid-sync crossing of a
-contiguous word counts as one more crossing at the running fraction, with its
-distance limited to half a slot, so the grid carries on from the previous
-word.
+The correction is applied one clock after the crossing, which keeps the
+comparison off the phase adder. A slow crossing counts at the middle of its
+idle stretch. The mid-sync crossing of a contiguous word counts as one more
+crossing, with its error limited to half a slot, so the grid carries on from
+the previous word.
 
 Crossings can be 16 clocks from their grid point when a run of crossings
 displaced one way by the full jitter is followed by one displaced the other
