@@ -384,9 +384,12 @@ class RtSet:
     def patterned(self, edges, start_ps, reply):
         """Every crossing at exactly the reply's jitter, in its pattern. The
         mid-sync crossings of all words take the first one's displacement,
-        and the whole response moves back by that displacement in whole
-        clocks, so each S stays in the pin cycle that the response time names
-        and on the 1280-clock grid that the model keeps."""
+        and the whole response moves back by that displacement, short of at
+        most a quarter clock, so each S stays in the pin cycle that the
+        response time names and on the 1280-clock grid that the model keeps.
+
+        The quarter clock keeps S clear of the clock edges, where the delay
+        line of the Verilator build moves an edge by a cycle."""
         offsets = {offset: k for k, (offset, _) in enumerate(edges)}
         mids = [offsets[offset] for offset in range(SYNC_HALF, edges[-1][0], WORD) if offset in offsets]
         timed = jitter_edges(edges, start_ps, reply.jitter_ps, self.random, pattern=reply.jitter_pattern,
@@ -395,5 +398,7 @@ class RtSet:
             return timed
         first = mids[0]
         shift = timed[first][0] - (start_ps + edges[first][0] * PERIOD_PS)
-        whole = round(shift / PERIOD_PS) * PERIOD_PS
-        return [(t - whole, level) for t, level in timed]
+        quarter = PERIOD_PS // 4
+        rest = shift - round(shift / PERIOD_PS) * PERIOD_PS
+        back = shift - max(-quarter, min(quarter, rest))
+        return [(t - back, level) for t, level in timed]
