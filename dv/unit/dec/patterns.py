@@ -26,8 +26,12 @@ PLAIN_CASES = [
     ("alternating_crossings", "alternating"),
     ("early_and_late_runs", "runs"),
     ("random_sign_crossings", "random_sign"),
+    ("random_sign_transitions", "random_sign_all"),
     ("uniform_crossings", "uniform"),
 ]
+
+# patterns that move onsets and ends as well as the zero crossings
+MOVING_ENDS = ("random_sign_all", "uniform")
 
 # test name, pattern, slow crossings
 CASES = ([(name, pattern, False) for name, pattern in PLAIN_CASES]
@@ -47,16 +51,17 @@ def displaced(line, rng, pattern, jitter_ps, widths=None):
     """Expected and driven copies of a line.
 
     The sign patterns move every zero crossing by exactly the peak, early or
-    late; onsets and ends are not zero crossings and stay in place. The
-    uniform pattern moves every transition, onsets and ends included, by its
-    own uniform offset. With widths, a crossing in the driven copy is an
+    late; onsets and ends are not zero crossings and stay in place, except
+    in random_sign_all, which moves them by the peak as well. The uniform
+    pattern moves every transition, onsets and ends included, by its own
+    uniform offset. With widths, a crossing in the driven copy is an
     idle stretch of that many clocks, and the expected copy has the crossing
     at its middle. The stretch's far end then lies at the pattern's
     displacement, so both ends stay within the peak."""
     expected = copy.deepcopy(line)
     driven = copy.deepcopy(line)
     driven.transitions = []
-    signs = None if pattern == "uniform" else crossing_factors(pattern, rng)
+    signs = None if pattern == "uniform" else crossing_factors(pattern.removesuffix("_all"), rng)
     levels = (HIGH, LOW)
     for index, (time_ps, level) in enumerate(line.transitions):
         before = line.transitions[index - 1][1] if index else IDLE
@@ -65,7 +70,7 @@ def displaced(line, rng, pattern, jitter_ps, widths=None):
         reach = max(jitter_ps - (width + 1) // 2, 0)
         if signs is None:
             shift = rng.uniform(-reach, reach)
-        elif crossing:
+        elif crossing or pattern in MOVING_ENDS:
             shift = next(signs) * reach
         else:
             shift = 0
@@ -151,8 +156,7 @@ def traffic(line, rng, words, floor):
 async def run_pattern(bench, rng, pattern, slow, jitter_ps, words):
     """Drives one pattern and returns the report against the reference."""
     floor = MIN_GAP
-    if pattern == "uniform":
-        # the uniform pattern moves ends and onsets as well
+    if pattern in MOVING_ENDS:
         floor += 2 * jitter_ps / CLOCK_PS
     line = bench.line()
     traffic(line, rng, words, floor)
