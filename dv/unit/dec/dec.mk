@@ -26,7 +26,7 @@ jitter-sweep:
 	@status=0; \
 	DEC_SWEEP_WORDS=$(DEC_SWEEP_WORDS) $(DEC_RUN) $(DEC_BUILD)/sweep tb_dec test_dec_sweep 1 $(DEC_FILELIST) \
 	  || status=$$?; \
-	grep "^decoder jitter sweep:" $(DEC_BUILD)/sweep/sim.log || status=1; \
-	grep -q "^decoder jitter sweep: clean_ns=" $(DEC_BUILD)/sweep/sim.log || \
+	grep "^decoder jitter level:" $(DEC_BUILD)/sweep/sim.log; \
+	grep "^decoder jitter sweep: clean_ns=" $(DEC_BUILD)/sweep/sim.log || \
 	  { echo "decoder jitter sweep: no result"; status=1; }; \
 	exit $$status

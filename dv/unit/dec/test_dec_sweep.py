@@ -37,7 +37,7 @@ async def jitter_sweep(dut):
         for name, pattern, slow in CASES:
             rng = random.Random(f"{cocotb.RANDOM_SEED} {name} {level_ps}")
             report = await run_pattern(bench, rng, pattern, slow, level_ps, WORDS)
-            print(f"decoder jitter sweep: {level_ps / 1000:g} ns {name}: {report.words} words, "
+            print(f"decoder jitter level: {level_ps / 1000:g} ns {name}: {report.words} words, "
                   f"{report.word_errors} word errors, {report.tag_errors} tag errors, "
                   f"{report.other_errors} timing errors")
             assert report.words == WORDS, f"{name}: the reference found {report.words} of {WORDS} words"
