@@ -200,8 +200,25 @@ module ep_mnch_dec
   logic [SlotW-1:0] crossing_slot;
   logic [SlotW-1:0] mid_slot_q;
   logic [SlotW-1:0] mid_slot_d;
+
+  // crossing held between two readings
+  localparam int unsigned DeferW = $clog2(HalfBitClks + 1);
+  logic defer_q;
+  logic defer_d;
+  logic defer_start;
+  logic defer_resolve;
+  logic defer_first;
+  logic [DeferW-1:0] defer_half_bit;
+  logic [DeferW-1:0] defer_age_q;
+  logic [DeferW-1:0] defer_age_d;
+  logic [PhaseW-1:0] defer_phase_q;
+  logic [SlotW-1:0] defer_slot_q;
+  line_e defer_level_q;
+  line_e defer_half;
   logic [PhaseW:0] phase_base;
   logic [PhaseW:0] phase_sum;
+  logic grid_carry;
+  logic grid_borrow;
   logic found_pinned;
   logic [GridW-1:0] found_grid;
 
@@ -462,7 +479,7 @@ module ep_mnch_dec
   assign crossing_phase = phase_q - PhaseW'({line_lag, FracW'(0)});
   assign sync_offset = SyncOffsetW'(phase_q) - SyncOffsetW'({line_lag, FracW'(0)})
                      - ((slot_q == MidSyncSlot) ? SyncOffsetW'(0) : SyncOffsetW'(HalfBitClks << FracW));
-  assign track = grid_follow || sync_pinned;
+  assign track = (grid_follow && !defer_start) || sync_pinned || defer_resolve;
 
   // a crossing belongs to the nearest grid point, except that one within a
   // clock after the middle of a second half-bit is its late mid-bit crossing
@@ -476,18 +493,58 @@ module ep_mnch_dec
   assign crossing_slot = (crossing_phase[PhaseW-1] && !crossing_wrapped && !late_mid)
                        ? slot_q + SlotW'(1) : slot_q;
 
+  // a crossing within half a clock of the middle of a bit's first half is the
+  // bit's late first crossing or its early mid-bit crossing, and either fits
+  // the crossings before it; it is held until the next crossing, which comes
+  // within a half-bit only after a first crossing, and a next crossing exactly
+  // a half-bit later leaves the choice to the held crossing's own place
+  assign defer_start = grid_follow && (state_q == ST_DATA) && !defer_q && !slot_q[0]
+                     && (slot_q >= FirstDataSlot) && !crossing_wrapped
+                     && (crossing_phase >= HalfSlot - PhaseStep / 2)
+                     && (crossing_phase < HalfSlot + PhaseStep / 2);
+  assign defer_half_bit = DeferW'(line_lag) + DeferW'(HalfBitClks);
+  assign defer_resolve = defer_q && (grid_follow || (defer_age_q > DeferW'(HalfBitClks)));
+  assign defer_first = grid_follow && ((defer_age_q < defer_half_bit)
+                     || ((defer_age_q == defer_half_bit) && !defer_phase_q[PhaseW-1]));
+
+  always_comb begin
+    defer_d = defer_q;
+    defer_age_d = (defer_age_q == '1) ? defer_age_q : defer_age_q + DeferW'(1);
+    if (defer_start) begin
+      defer_d = 1'b1;
+      defer_age_d = DeferW'(line_lag) + DeferW'(1);
+    end else if (defer_resolve || (state_q != ST_DATA) || (state_d != ST_DATA)) begin
+      defer_d = 1'b0;
+    end
+  end
+
+  // the first half of the held crossing's bit takes the level after it for a
+  // first crossing and the level before it for a mid-bit crossing
+  always_comb begin
+    defer_half = defer_level_q;
+    if (!defer_first) begin
+      defer_half = (defer_level_q == LINE_HIGH) ? LINE_LOW : LINE_HIGH;
+    end
+  end
+
   always_comb begin
     mid_slot_d = mid_slot_q;
     if (sync_found) begin
       mid_slot_d = '0;
-    end else if (grid_follow && (state_q == ST_DATA) && crossing_slot[0]) begin
+    end else if (defer_resolve) begin
+      mid_slot_d = defer_slot_q + SlotW'(1);
+    end else if (grid_follow && !defer_start && (state_q == ST_DATA) && crossing_slot[0]) begin
       mid_slot_d = crossing_slot;
     end
   end
 
   always_comb begin
     phase_error = crossing_phase;
-    if (late_mid) begin
+    if (defer_resolve && defer_first) begin
+      phase_error = defer_phase_q[PhaseW-1] ? PhaseW'(SyncOffsetMax) : defer_phase_q;
+    end else if (defer_resolve) begin
+      phase_error = defer_phase_q[PhaseW-1] ? defer_phase_q : PhaseW'(SyncOffsetMin);
+    end else if (late_mid) begin
       phase_error = PhaseW'(SyncOffsetMax);
     end else if (sync_pinned) begin
       if (sync_offset > SyncOffsetMax) begin
@@ -540,6 +597,12 @@ module ep_mnch_dec
   assign phase_base = {1'b0, phase_q} - {correction_q[PhaseW-1], correction_q};
   assign phase_sum = phase_base + {1'b0, PhaseStep};
 
+  // only the correction of a held crossing can take the grid back over a
+  // slot start, into a slot whose window has closed
+  assign grid_borrow = !correction_q[PhaseW-1]
+                     && ({1'b0, correction_q} > {1'b0, phase_q} + {1'b0, PhaseStep});
+  assign grid_carry = phase_sum[PhaseW] && !grid_borrow;
+
   // a found sync starts the grid at its mid-sync crossing, moved by half the
   // error of its first half when that half is within the jitter limit
   assign found_pinned = (first_half >= LevelW'(PinLowClks)) && (first_half <= LevelW'(PinHighClks));
@@ -550,8 +613,10 @@ module ep_mnch_dec
   always_comb begin
     phase_d = phase_sum[PhaseW-1:0];
     slot_d  = slot_q;
-    if (phase_sum[PhaseW]) begin
+    if (grid_carry) begin
       slot_d = (slot_q == LastSlot) ? '0 : slot_q + SlotW'(1);
+    end else if (grid_borrow) begin
+      slot_d = (slot_q == '0) ? LastSlot : slot_q - SlotW'(1);
     end
     if (sync_found) begin
       {slot_d, phase_d} = found_grid;
@@ -575,9 +640,12 @@ module ep_mnch_dec
   always_comb begin
     level_sum_d = level_sum_q;
     decided_d   = decided_q || window_end;
-    if (phase_sum[PhaseW] || sync_found) begin
+    if (grid_carry || sync_found) begin
       level_sum_d = '0;
       decided_d   = 1'b0;
+    end else if (grid_borrow) begin
+      level_sum_d = '0;
+      decided_d   = 1'b1;
     end else if (window_end) begin
       level_sum_d = '0;
     end else if (in_window && !(level_sum_q == SumMax && level_step > 0)
@@ -631,6 +699,11 @@ module ep_mnch_dec
       decided_q <= 1'b0;
       level_sum_q <= '0;
       mid_slot_q <= '0;
+      defer_q <= 1'b0;
+      defer_age_q <= '0;
+      defer_phase_q <= '0;
+      defer_slot_q <= '0;
+      defer_level_q <= LINE_IDLE;
     end else begin
       state_q <= state_d;
       pending_q <= pending_d;
@@ -647,6 +720,13 @@ module ep_mnch_dec
       decided_q <= decided_d;
       level_sum_q <= level_sum_d;
       mid_slot_q <= mid_slot_d;
+      defer_q <= defer_d && !blanked;
+      defer_age_q <= defer_age_d;
+      if (defer_start) begin
+        defer_phase_q <= crossing_phase;
+        defer_slot_q  <= slot_q;
+        defer_level_q <= line;
+      end
     end
   end
 
@@ -667,17 +747,22 @@ module ep_mnch_dec
       data_q <= '0;
       parity_q <= 1'b0;
       err_manchester_q <= 1'b0;
-    end else if (sample) begin
-      if (!slot_q[0]) begin
-        first_half_q <= half_level;
-      end else begin
-        if (!bit_valid) begin
-          err_manchester_q <= 1'b1;
-        end
-        if (bit_index == BitIndexW'(DataBits)) begin
-          parity_q <= bit_value;
+    end else begin
+      if (defer_resolve) begin
+        first_half_q <= defer_half;
+      end
+      if (sample) begin
+        if (!slot_q[0]) begin
+          first_half_q <= half_level;
         end else begin
-          data_q[data_index] <= bit_value;
+          if (!bit_valid) begin
+            err_manchester_q <= 1'b1;
+          end
+          if (bit_index == BitIndexW'(DataBits)) begin
+            parity_q <= bit_value;
+          end else begin
+            data_q[data_index] <= bit_value;
+          end
         end
       end
     end
@@ -795,21 +880,29 @@ module ep_mnch_dec
   // grid and half-bit majority
   localparam logic signed [PhaseW-1:0] CorrectionMax = PhaseW'(HalfBitClks / 4 << FracW);
   logic grid_wrap;
-  assign grid_wrap = phase_sum[PhaseW] || sync_found;
+  assign grid_wrap = grid_carry || sync_found;
 
   `EP_ASSERT(CorrectionBounded_A,
              (correction_q <= CorrectionMax) && (correction_q >= -CorrectionMax), clk_i, checked)
   `EP_ASSERT(DecisionInEverySlot_A,
              (state_q == ST_DATA) && !blanked && grid_wrap |-> decided_q || window_end, clk_i,
              checked)
-  `EP_ASSERT(DecidedPastWindow_A, decided_q && !grid_wrap |=> phase_clk >= WindowEndClk, clk_i,
-             checked)
+  `EP_ASSERT(DecidedPastWindow_A, decided_q && !grid_wrap && !$past(defer_resolve)
+                                  |=> phase_clk >= WindowEndClk, clk_i, checked)
   `EP_ASSERT(WindowEndsOnce_A, window_end && !grid_wrap |=> !window_end, clk_i, checked)
   `EP_ASSERT(LateMidInSecondHalf_A, late_mid |-> slot_q[0] && (crossing_slot == slot_q), clk_i,
              checked)
   `EP_ASSERT(InsideSpreadHolds_A,
              track && (beyond_late <= 0) && (beyond_early >= 0) |=> correction_q == '0, clk_i,
              checked)
+  `EP_ASSERT(BorrowOnlyWhenHeld_A, grid_borrow |-> $past(defer_resolve && defer_first), clk_i,
+             checked)
+  `EP_ASSERT(BorrowPastWindow_A, grid_borrow |=> phase_clk >= WindowEndClk, clk_i, checked)
+  `EP_ASSERT(HeldWithinHalfBit_A,
+             defer_q |-> (defer_age_q <= DeferW'(HalfBitClks + 1)) && (state_q == ST_DATA), clk_i,
+             checked)
+  `EP_ASSERT(HeldInFirstHalf_A,
+             defer_q |-> !defer_slot_q[0] && (slot_q - defer_slot_q <= SlotW'(1)), clk_i, checked)
   `EP_ASSERT(SpreadWithinSlot_A, spread_q <= PhaseW'(HalfSlot), clk_i, checked)
   `EP_ASSERT_KNOWN(BlankKnown_A, blank_i, clk_i, checked)
   `EP_ASSERT_KNOWN(ControlKnown_A, {sync_valid_o, word_valid_o, hold_o, receiving_o, end_o}, clk_i,
@@ -834,6 +927,9 @@ module ep_mnch_dec
   `EP_COVER(BlankedWhileReceiving_C, receiving_q && blank_i, clk_i, checked)
   `EP_COVER(BridgedCrossing_C, crossing && (line_lag != '0) && (state_q == ST_DATA), clk_i, checked)
   `EP_COVER(LateMidCrossing_C, late_mid, clk_i, checked)
+  `EP_COVER(HeldFirstCrossing_C, defer_resolve && defer_first, clk_i, checked)
+  `EP_COVER(HeldMidBitCrossing_C, defer_resolve && !defer_first, clk_i, checked)
+  `EP_COVER(HeldTie_C, defer_resolve && (defer_age_q == defer_half_bit), clk_i, checked)
   `EP_COVER(SpreadAtJitterLimit_C,
             track && (spread_q >= PhaseW'(7 << FracW)) && (state_q == ST_DATA), clk_i, checked)
   `EP_COVER(WindowStretched_C, in_window && (correction_q > 0), clk_i, checked)
