@@ -234,11 +234,25 @@ the previous word.
 
 Crossings can be 16 clocks from their grid point when a run of crossings
 displaced one way by the full jitter is followed by one displaced the other
-way, and such a crossing lies at the middle of its slot. A crossing less than
-one clock after the middle of a bit's second half is therefore taken for the
-late mid-bit crossing of that bit when no crossing has yet been taken for that
-point. A bit without its mid-bit crossing would be a Manchester error, so this
-choice is never wrong for a valid word.
+way, and such a crossing lies at the middle of its slot. Two rules place it.
+A crossing less than one clock after the middle of a bit's second half is
+taken for the late mid-bit crossing of that bit when no crossing has yet been
+taken for that point. A bit without its mid-bit crossing would be a
+Manchester error, so this choice is never wrong for a valid word.
+
+A crossing within half a clock of the middle of a bit's first half may be
+the bit's late first crossing or its early mid-bit crossing, and both
+readings fit the crossings before it. It is therefore held, without moving
+the grid, until the next crossing or for one half-bit (32 clocks). A late
+first crossing is followed by the bit's mid-bit crossing within a half-bit,
+so a crossing in that time, the 32nd clock included, settles the first
+reading, and none settles the second. The held
+crossing then moves the grid as its reading gives, and the first half of the
+bit takes the level after it (first crossing) or the level before it
+(mid-bit crossing), whatever the majority of that half-bit was. The grid can
+then step back over the start of the following slot. That slot's window has
+not opened yet, so the step is allowed, and the slot it returns to is not
+decided again.
 
 Each half-bit level is the majority of the bus levels sampled from clock 8 to
 clock 23 of its slot. A crossing therefore changes a half-bit only when it
@@ -254,15 +268,14 @@ itself, and the confirmation, word end and hold count from the tag, so
 ``DecInputLatency``, ``DecConfirmDelay`` and ``DecEndDelay`` do not depend on
 the bit decision.
 
-A decoder that decides each half-bit within its own bit time cannot place a
-crossing that is displaced against all crossings before it by twice the
-jitter limit. After a found sync only two crossings have set the grid. When
-both are displaced by +120 ns or both by -120 ns and the first data crossing
-by the opposite amount, that crossing lies 15.4 clocks from the grid, within
-sampling of the middle of its slot, and either reading of it fits the
-crossings seen so far. When the onset keeps its nominal time, as in the sign
-patterns of the decoder's testbench, the grid starts within half the jitter
-limit of the nominal grid and that crossing lies at most 11.5 clocks from it.
+The held crossing covers the case in which every crossing before it, onset
+included, is displaced by the full jitter one way and it alone is displaced
+the other way. When the crossing after it is displaced as far as it is, the
+two readings again differ by less than a clock, and a crossing on the 32nd
+clock is taken for the mid-bit crossing, which is the likelier reading where
+displacements come in runs. A word can still be misread where the onset, the
+mid-sync crossing and the crossings after them all sit at the jitter limit in
+runs of alternating sign.
 
 Ends, ping-pong and health
 --------------------------
