@@ -245,14 +245,14 @@ the bit's late first crossing or its early mid-bit crossing, and both
 readings fit the crossings before it. It is therefore held, without moving
 the grid, until the next crossing or for one half-bit (32 clocks). A late
 first crossing is followed by the bit's mid-bit crossing within a half-bit,
-so a crossing in that time, the 32nd clock included, settles the first
-reading, and none settles the second. The held
-crossing then moves the grid as its reading gives, and the first half of the
-bit takes the level after it (first crossing) or the level before it
-(mid-bit crossing), whatever the majority of that half-bit was. The grid can
-then step back over the start of the following slot. That slot's window has
-not opened yet, so the step is allowed, and the slot it returns to is not
-decided again.
+so a crossing in that time settles the first reading, and none settles the
+second. A crossing exactly a half-bit later fits both, and the held
+crossing's own place, before or after the middle, then decides. The held
+crossing moves the grid as its reading gives, and the first half of the bit
+takes the level after it (first crossing) or the level before it (mid-bit
+crossing), whatever the majority of that half-bit was. The grid can then step
+back over the start of the following slot, whose window has not opened yet,
+and the slot it returns to is not decided again.
 
 Each half-bit level is the majority of the bus levels sampled from clock 8 to
 clock 23 of its slot. A crossing therefore changes a half-bit only when it
@@ -271,11 +271,11 @@ the bit decision.
 The held crossing covers the case in which every crossing before it, onset
 included, is displaced by the full jitter one way and it alone is displaced
 the other way. When the crossing after it is displaced as far as it is, the
-two readings again differ by less than a clock, and a crossing on the 32nd
-clock is taken for the mid-bit crossing, which is the likelier reading where
-displacements come in runs. A word can still be misread where the onset, the
-mid-sync crossing and the crossings after them all sit at the jitter limit in
-runs of alternating sign.
+two readings again differ by less than a clock and the held crossing's place
+decides, which can be wrong. A word can therefore still be misread where the
+onset, the mid-sync crossing and the crossings after them all sit at the
+jitter limit with changing signs, the case that the
+``random_sign_transitions`` test of ``make jitter`` drives.
 
 Ends, ping-pong and health
 --------------------------
