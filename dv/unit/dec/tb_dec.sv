@@ -54,15 +54,6 @@ module tb_dec
     end_count = 0;
   end
 
-  // the decoder's assertions run once reset was low at two clock edges, as
-  // the block's reset synchronizer arranges
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) begin
-    if (!rst_n && reset_edges < 2) reset_edges <= reset_edges + 1;
-    if (!rst_n && reset_edges == 1) ep_sim_pkg::reset_key = ep_sim_pkg::ResetSeenKey;
-  end
-
   always @(posedge clk) begin
     if (word_valid) word_count <= word_count + 1;
     if (sync_valid) sync_count <= sync_count + 1;
