@@ -97,6 +97,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1553)
     parser.add_argument("--unit", choices=UNITS, help="draw from this unit only")
     parser.add_argument("--test", default="", help="make target written into the new rows")
+    parser.add_argument("--kind", choices=("control", "data"),
+                        help="draw every row from this kind, to replace a row of that kind")
     args = parser.parse_args()
 
     existing = []
@@ -112,7 +114,10 @@ def main():
     keyed = {f"{row[2]}:{row[3]}": row for row in pool}
 
     drawn = []
-    for kind, count in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+    shares = (("control", (args.count + 1) // 2), ("data", args.count // 2))
+    if args.kind:
+        shares = ((args.kind, args.count),)
+    for kind, count in shares:
         keys = [key for key, row in keyed.items() if row[1] == kind]
         drawn += shuf(keys, count, args.seed + len(kind))
 
