@@ -202,3 +202,102 @@ Second review
      - an armed aperiodic message is checked again until it starts and is
        withdrawn to the queue head when it no longer fits
      - ``test_aperiodic.hold_withdraws_an_armed_aperiodic_message``
+
+Review of the flush and decoder changes
+---------------------------------------
+
+Two later changes were reviewed from the requirements, the specification, the
+microarchitecture and the RTL of the changed units. The first frees the
+aperiodic queue places at a flush, and the second decides decoder half-bits by
+a majority window on a tracked grid. Cases were traced by reading the RTL
+cycle by cycle, and the decoder budget was recomputed with a short Python
+model of the committed grid, tracking and window equations. No RTL simulation
+was run for this review.
+
+No fault was shown in the queue's counts and ring pointers for a flush that
+meets a push, the start, acceptance, withdrawal or pop of the head, or a
+second flush, nor for a reset during a flush or a push that reuses the index
+of a flushed entry. Every entry ends once in those cases. In the decoder the
+majority is a running count of one sample a cycle, so it adds no wide adder to
+the cycle. A bit whose two halves have the same level is still flagged, and
+the tags do not depend on the grid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - During a 32-word BC-RT, 16 pushes, a flush, 16 pushes and a second
+       flush leave 32 flushed ends owed. Sixteen pushes made back to back
+       once the BC-RT has ended are all answered OKAY by the model, which
+       frees every owed place when the message in progress ends. The block
+       frees one place per owed end, and each end needs a capture, the span
+       pipeline, the fit settle and an offer (about ten clocks), so the
+       pushes that find the 32 places full get SLVERR. The specification
+       gives no rate, so push responses cannot be predicted.
+     - minor
+     - the specification states how fast owed ends pass once the retry
+       engine is free, or ``APER_STATUS`` also reports the owed count, and
+       the model predicts push responses from that rule
+     - not covered (``test_aperiodic.flush_while_earlier_flushed_ends_are_owed``
+       pushes again 50,000 clocks later, after every owed end has passed)
+   * - F2
+     - Frames run and a 32-word BC-RT is in progress. A pushed head whose
+       duration plus ``GAP`` exceeds ``MINOR_PERIOD`` is captured and waits
+       for the engine, and one more entry is pushed. The model ends the head
+       as ``NEVER_FITS`` at capture, but the block still counts it, so
+       ``APER_STATUS`` reads 2 against 1, and with 15 entries behind it a
+       further push is refused by the block and taken by the model. A flush meanwhile makes the block end the head as
+       ``SKIPPED`` where the model logs ``END_FAILED``, and an ``ENABLE``
+       clear meanwhile makes the block run it. A head that reached
+       ``FIT_TIMEOUT`` at a tick behaves in the same way.
+     - minor
+     - the specification states whether a head judged ``NEVER_FITS`` or
+       ``FIT_TIMEOUT`` stays queued until its end passes the engine, and
+       either the block latches the outcome at the decision and takes the
+       head out of the count or the model keeps it queued
+     - not covered (``test_aperiodic.oversized_head_ahead_of_a_normal_entry``
+       neither reads ``APER_STATUS`` nor flushes while the head waits)
+   * - F3
+     - Two meetings are missing from the table of requests that meet. A
+       flush in the cycle in which the engine accepts the head is treated as
+       flushing it (``APER_STATUS`` 0, the head is withdrawn and ends
+       ``SKIPPED``). A flush while a hold is withdrawing an accepted head back
+       to the queue spares it, and the head returns to the queue unflushed
+       with ``APER_STATUS`` at 1 although no accepted head waits. The flushed
+       ends behind it then wait until it runs or ends as ``FIT_TIMEOUT``, up
+       to ``MINOR_COUNT`` ticks later.
+     - minor
+     - both rows are added to the table as the block behaves, and the
+       aperiodic section states that a spared head withdrawn by a hold stays
+       queued in front of the flushed ends
+     - not covered (``test_aperiodic.hold_withdraws_an_armed_aperiodic_message``
+       does not flush, and
+       ``test_aperiodic.flush_spares_an_accepted_head_waiting_for_its_start``
+       lets the spared head start)
+   * - D1
+     - A status word after an idle line has every bit 1. The sync's onset
+       and mid-sync crossings and all data crossings are 120 ns early, except
+       the crossing at the start of one bit, which is 120 ns late. The grid
+       sits on the early crossings, and for about 36% of sub-clock phases the
+       late crossing is sampled 16.0 clocks from its grid point and taken
+       for an early mid-bit crossing. The grid jumps 8 clocks forward (1
+       clock later in the word), the first half reads low and the bit has a
+       Manchester error. In the model, 5% of words with every transition
+       (onsets included) at 120 ns early or late in random signs are lost,
+       and none when the onsets stay in place.
+     - serious
+     - the decision of a first-half slot whose crossing lies within a clock
+       of its middle waits for the crossings that follow, because the bit's
+       own mid-bit crossing follows a late boundary crossing within about 32
+       clocks, while an early mid-bit crossing is followed about 32 clocks or
+       more later. Keeping the onset out of the jitter instead would
+       contradict the 81 to 111 clock sync halves of the architecture.
+     - not covered (the sign patterns of ``dv/unit/dec/patterns.py`` keep
+       onsets in place, and the uniform pattern moves each transition by its
+       own random offset)
