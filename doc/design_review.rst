@@ -241,11 +241,12 @@ the tags do not depend on the grid.
        pushes that find the 32 places full get SLVERR. The specification
        gives no rate, so push responses cannot be predicted.
      - minor
-     - the specification states how fast owed ends pass once the retry
-       engine is free, or ``APER_STATUS`` also reports the owed count, and
-       the model predicts push responses from that rule
-     - not covered (``test_aperiodic.flush_while_earlier_flushed_ends_are_owed``
-       pushes again 50,000 clocks later, after every owed end has passed)
+     - not fixed in the specification, which still gives no rate. The
+       model requires SLVERR before the owed ends start to pass and OKAY
+       after they have passed, and accepts either answer in between. The
+       README lists the gap.
+     - ``test_aperiodic.pushes_repeated_while_owed_flushed_ends_pass``,
+       ``test_aperiodic.flush_while_earlier_flushed_ends_are_owed``
    * - F2
      - Frames run and a 32-word BC-RT is in progress. A pushed head whose
        duration plus ``GAP`` exceeds ``MINOR_PERIOD`` is captured and waits
@@ -257,12 +258,13 @@ the tags do not depend on the grid.
        clear meanwhile makes the block run it. A head that reached
        ``FIT_TIMEOUT`` at a tick behaves in the same way.
      - minor
-     - the specification states whether a head judged ``NEVER_FITS`` or
-       ``FIT_TIMEOUT`` stays queued until its end passes the engine, and
-       either the block latches the outcome at the decision and takes the
-       head out of the count or the model keeps it queued
-     - not covered (``test_aperiodic.oversized_head_ahead_of_a_normal_entry``
-       neither reads ``APER_STATUS`` nor flushes while the head waits)
+     - a failed head keeps its outcome and its place until its end record
+       passes the engine. A flush spares it and an ``ENABLE`` clear never
+       runs it, and the model keeps it queued, as the specification now
+       states.
+     - ``test_aperiodic.flush_after_a_head_has_ended_as_never_fits``,
+       ``test_aperiodic.enable_cleared_after_a_head_has_ended_as_never_fits``,
+       ``test_aperiodic.flush_after_a_head_has_timed_out``
    * - F3
      - Two meetings are missing from the table of requests that meet. A
        flush in the cycle in which the engine accepts the head is treated as
@@ -273,10 +275,11 @@ the tags do not depend on the grid.
        ends behind it then wait until it runs or ends as ``FIT_TIMEOUT``, up
        to ``MINOR_COUNT`` ticks later.
      - minor
-     - both rows are added to the table as the block behaves, and the
-       aperiodic section states that a spared head withdrawn by a hold stays
-       queued in front of the flushed ends
-     - not covered (``test_aperiodic.hold_withdraws_an_armed_aperiodic_message``
+     - not fixed. Both meetings are still missing from the specification's
+       table, and the README lists them.
+     - the first meeting by
+       ``test_aperiodic.flush_swept_across_the_offer_of_the_next_head``, the
+       second not covered (``test_aperiodic.hold_withdraws_an_armed_aperiodic_message``
        does not flush, and
        ``test_aperiodic.flush_spares_an_accepted_head_waiting_for_its_start``
        lets the spared head start)
@@ -297,7 +300,9 @@ the tags do not depend on the grid.
        own mid-bit crossing follows a late boundary crossing within about 32
        clocks, while an early mid-bit crossing is followed about 32 clocks or
        more later. Keeping the onset out of the jitter instead would
-       contradict the 81 to 111 clock sync halves of the architecture.
-     - not covered (the sign patterns of ``dv/unit/dec/patterns.py`` keep
-       onsets in place, and the uniform pattern moves each transition by its
-       own random offset)
+       contradict the 81 to 111 clock sync halves of the architecture. The
+       decoder now holds a crossing within half a clock of the middle of a
+       first half until the next crossing or for one half-bit. A chain of
+       such crossings is still misread, and the README lists it.
+     - the ``random_sign_transitions`` pattern of ``test_dec_jitter`` (onsets and ends moved,
+       a known failure with 105 word errors in 10,000)
