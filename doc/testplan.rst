@@ -141,6 +141,16 @@ Retry and bus choice
    * - late response onsets swept around the retry start
      - ``test_retry.late_response_onsets_swept_around_retry_start``
      - ``event_cg.code.late_response``, ``event_cg.code.attempt_failed``
+   * - a window with no response decided at ``D + 82`` for every
+       ``TIMEOUT``, from 0 to 4095
+     - ``test_retry.no_response_end_tagged_alike_for_every_timeout``
+     - none, because the test compares log tags
+   * - retries after a silent RT with ``TIMEOUT`` from 0 to 33, where the
+       end of the last word can come after ``D``
+     - ``test_retry.retry_after_silence_starts_at_gap_release_for_short_timeouts``,
+       ``test_retry.retry_after_late_sender_and_silent_receiver_for_short_timeouts``
+       (a known failure)
+     - none, because the tests measure start times
 
 Bus health
 ----------
@@ -265,6 +275,32 @@ Aperiodic messages
    * - a push to a full queue is refused
      - ``test_aperiodic.push_to_a_full_queue_is_refused``
      - ``c_aperiodic_queue_full``
+   * - a flush frees every place at once, during a 32-word message, with a
+       fixed entry armed, with nothing running and for a partly full queue,
+       and the new entries run in order behind the flushed ends
+     - ``test_aperiodic.flush_of_a_full_queue_during_a_long_message_frees_every_place``,
+       ``test_aperiodic.flush_with_a_fixed_entry_armed_frees_every_place``,
+       ``test_aperiodic.flush_with_nothing_running_frees_every_place``,
+       ``test_aperiodic.flush_of_a_partly_full_queue_frees_every_place``,
+       ``test_aperiodic.pushes_after_a_flush_reuse_the_flushed_indices``
+     - ``end_cg.aperiodic.skipped``, ``c_aperiodic_queue_full``
+   * - a second flush while the ends of the first are owed, and pushes while
+       owed ends pass
+     - ``test_aperiodic.second_flush_right_after_the_first``,
+       ``test_aperiodic.flush_while_earlier_flushed_ends_are_owed``,
+       ``test_aperiodic.pushes_repeated_while_owed_flushed_ends_pass``,
+       ``test_aperiodic.flushed_ends_pass_while_the_host_reads_the_ram``
+     - ``end_cg.aperiodic.skipped``
+   * - a flush spares an accepted head and a failed head, and an ``ENABLE``
+       clear never runs a failed head
+     - ``test_aperiodic.flush_spares_an_accepted_head_waiting_for_its_start``,
+       ``test_aperiodic.flush_after_a_head_has_ended_as_never_fits``,
+       ``test_aperiodic.enable_cleared_after_a_head_has_ended_as_never_fits``,
+       ``test_aperiodic.flush_after_a_head_has_timed_out``
+     - ``end_cg.aperiodic.never_fits``, ``end_cg.aperiodic.fit_timeout``
+   * - a flush swept clock by clock across the offer of the next head
+     - ``test_aperiodic.flush_swept_across_the_offer_of_the_next_head``
+     - ``end_cg.aperiodic.skipped``
    * - queued messages run as soon as they can while frames are stopped
      - ``test_aperiodic.unscheduled_operation``
      - ``c_aperiodic_frames_stopped``
@@ -367,7 +403,16 @@ of the result rows and the log. No start is late without a ``LATE_START``
 record or, with a full log, the ``CNT_LATE`` count (``event_cg.code.late_start``).
 The start time, response time and retry targets are measured by the tests named
 above. The decoder's target of no word error in 10,000 words with ±120 ns
-jitter is measured by the decoder's own testbench in ``dv/unit/dec``.
+jitter is measured by the decoder's own testbench in ``dv/unit/dec``
+(``test_dec_jitter``). Every crossing sits at exactly the limit in fixed
+patterns (all late, all early, alternating, in runs, random signs, random
+signs with onsets and ends moved as well), plain and with slow crossings, and
+the uniform pattern spreads crossings across the limit. ``make jitter`` runs
+10,000 words a pattern, ``make test-dec`` 800, and ``make jitter-sweep``
+reports the largest jitter at which every pattern decodes. At the top level,
+``test_jitter.response_time_swept_with_patterned_crossings`` and
+``test_jitter.tagged_words_with_patterned_crossings`` rerun the response time
+sweep and the word tags with RT replies whose crossings sit at exactly ±120 ns.
 
 Coverage
 --------
