@@ -152,7 +152,11 @@ Retry engine to sequencer
   window that heard no response, and restarts both gap timers.
 * ``hold`` from the sequencer joins the decoders' holds on the encoders'
   start. It covers the receiving RT's window after an RT-RT attempt whose
-  transmitting RT answered outside any open window.
+  transmitting RT answered outside any open window. When that window's ``D``
+  has already passed by the time the transmitting RT's response is seen to
+  end, ``deadline`` does not pulse, because the gap timers would count from
+  the current cycle. ``hold`` then stays high until ``GAP`` after that ``D``
+  (the gap of the armed attempt), or until the next start.
 
 The sequencer decides that no response came at ``D + DecConfirmDelay``, when
 any sync with ``S <= D`` has been confirmed by the decoder.

@@ -456,6 +456,7 @@ module ep_msg_seq
       .bus_i         (bus),
       .plan_i        (receive_plan_q),
       .timeout_i     (attempt_q.timing.timeout),
+      .gap_i         (attempt_q.timing.gap),
       .first_open_i  (last_parity && (state_q == SEQ_RUN)),
       .later_open_i  (check_start_ref),
       .accept_i      (accepted),

@@ -11,6 +11,7 @@ module ep_seq_trail
     input  logic                         bus_i,
     input  receive_plan_t                plan_i,
     input  logic          [TimeoutW-1:0] timeout_i,
+    input  logic          [    GapW-1:0] gap_i,
     input  logic                         first_open_i,
     input  logic                         later_open_i,
     input  logic          [NumBuses-1:0] accept_i,
@@ -55,6 +56,12 @@ module ep_seq_trail
     window_time_t deadline_d;
     logic fire_q;
     logic fire_d;
+    logic late_q;
+    logic late_d;
+    logic late_gap_q;
+    logic late_gap_d;
+    logic gap_hold_q;
+    logic gap_hold_d;
 
     logic claim;
     logic begin_response;
@@ -65,6 +72,8 @@ module ep_seq_trail
     logic sender_word;
     window_time_t remaining;
     logic due;
+    window_time_t age;
+    logic late_fire;
 
     assign claim = started_i && (bus_i == 1'(bus));
     assign begin_response = rt_rt_q && new_response_i[bus];
@@ -79,6 +88,8 @@ module ep_seq_trail
     assign remaining = deadline_q - now_i;
     assign due = (state_q == TRAIL_WINDOW) && !fire_q &&
         (remaining[WindowW-1] || (remaining <= WindowW'(1)));
+    assign age = now_i - deadline_q;
+    assign late_fire = fire_q && late_q && (state_q == TRAIL_WINDOW) && !begin_response;
 
     // a response taken by an attempt's first window is the checker's own
     always_comb begin
@@ -135,7 +146,27 @@ module ep_seq_trail
         state_d = TRAIL_IDLE;
         fire_d  = 1'b0;
       end
+      late_d = fire_d && (remaining != WindowW'(1));
     end
+
+    // a D already past when the window opens is kept from the gap timers,
+    // which would count from this cycle, and its gap is held here from D
+    // itself until a start or until every gap has run out
+    always_comb begin
+      late_gap_d = late_gap_q;
+      if (late_fire) begin
+        late_gap_d = 1'b1;
+      end
+      if (age[WindowW-1:GapW] != '0) begin
+        late_gap_d = 1'b0;
+      end
+      if (sender_word || started_i) begin
+        late_gap_d = 1'b0;
+      end
+    end
+
+    // held through the cycle D + GAP - 2, decided a cycle ahead
+    assign gap_hold_d = late_gap_d && (({1'b0, age} + (WindowW + 1)'(2)) < (WindowW + 1)'(gap_i));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -147,6 +178,9 @@ module ep_seq_trail
         screen_q <= 1'b0;
         deadline_q <= '0;
         fire_q <= 1'b0;
+        late_q <= 1'b0;
+        late_gap_q <= 1'b0;
+        gap_hold_q <= 1'b0;
       end else begin
         if (claim) begin
           rt_rt_q  <= plan_i.rt_rt;
@@ -162,11 +196,14 @@ module ep_seq_trail
         screen_q <= screen_d;
         deadline_q <= deadline_d;
         fire_q <= fire_d;
+        late_q <= late_d;
+        late_gap_q <= late_gap_d;
+        gap_hold_q <= gap_hold_d;
       end
     end
 
-    assign hold[bus] = (state_q != TRAIL_IDLE);
-    assign fire[bus] = fire_q && (state_q == TRAIL_WINDOW);
+    assign hold[bus] = (state_q != TRAIL_IDLE) || gap_hold_q;
+    assign fire[bus] = fire_q && !late_q && (state_q == TRAIL_WINDOW);
 
     // only the rt address of a status is looked at here
     logic unused;
@@ -178,10 +215,16 @@ module ep_seq_trail
 `ifndef SYNTHESIS
     `EP_ASSERT(HoldOnlyRtRt_A, hold[bus] |-> rt_rt_q)
     `EP_ASSERT(DeadlineOnce_A, fire[bus] |=> !fire[bus])
+    `EP_ASSERT(DeadlineAtD_A, fire[bus] |-> (now_i == deadline_q))
+    `EP_ASSERT(LateAfterD_A, fire_q && late_q |-> (now_i != deadline_q) && !age[WindowW-1])
+    `EP_ASSERT(LateGapKept_A, started_i && late_gap_q |-> (age >= WindowW'(gap_i)))
+    `EP_ASSERT(LateGapHeld_A, gap_hold_q |-> late_gap_q)
     `EP_COVER(SenderHeard_C, take_word && screen_q && from_sender)
     `EP_COVER(SenderStatusOnly_C, take_word && screen_q && from_sender && end_response)
     `EP_COVER(ReceiverHeard_C, (state_q == TRAIL_WINDOW) && begin_response)
     `EP_COVER(ReceiverSilent_C, fire[bus])
+    `EP_COVER(ReceiverSilentLate_C, late_fire)
+    `EP_COVER(LateGapHolds_C, gap_hold_q && (state_q == TRAIL_IDLE))
     `EP_COVER(SenderOnOtherBus_C, sender_word && (state_q != TRAIL_SENDER) && (bus_i != 1'(bus)))
 `endif
   end
