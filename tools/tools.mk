@@ -37,3 +37,22 @@ PNR_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/ep_bc.v \
   -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.v -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.sdc \
   finish
+
+# synthesis also writes its inner stages, which guide the equivalence check
+SYNTH_STAGES := $(SYNTH_DIR)/stages
+SYNTH_CMD += --stages $(SYNTH_STAGES)
+
+# equivalence of a netlist with the RTL, the RAM macro compared at its pins
+EQUIV_LIBS := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(IHP_SRAM)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
+EQUIV_REF_CMD = gatesyn ref --top ep_bc $(addprefix --lib ,$(EQUIV_LIBS)) \
+  --blackbox $(SRAM_MACRO) -I rtl/pkg syn/sram_macro_stub.v -F rtl/ep_bc.f
+EQUIV_RUN := tools/equiv-run.sh
+EQUIV_BUDGET_S := 1800
+
+# gate-level simulation: the kit's cell and RAM models, timing checks off
+GATE_MODELS := $(IHP_STDCELL)/verilog/sg13g2_stdcell.v $(IHP_STDCELL)/verilog/sg13g2_udp.v \
+  $(IHP_SRAM)/verilog/$(SRAM_MACRO).v $(IHP_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+GATE_SIM_ARGS = -DFUNCTIONAL -nospecify $(GATE_MODELS)
+# four-state from X, no random start
+GATE_RESET_CMD = poppy sim -F dv/tb/tb_gate.f --top tb_gate_reset --timescale 1ns/1ps $(GATE_SIM_ARGS)
