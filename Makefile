@@ -11,6 +11,8 @@ include dv/unit/dec/dec.mk
 include dv/model/model.mk
 include dv/formal/formal.mk
 include dv/coverage.mk
+include dv/gate.mk
+include syn/equiv.mk
 
 RTL_FILES := rtl/ep_bc.f
 SRAM_STUB := syn/sram_macro_stub.v

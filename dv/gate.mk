@@ -1,0 +1,26 @@
+# gate-level runs of the synthesized netlist, included from the repository root
+
+GATE_BUILD := build/gate
+GATE_NETLIST := $(SYNTH_DIR)/ep_bc.v
+GATE_TARGETS := gate-bc-rt gate-reset
+
+.PHONY: gate $(GATE_TARGETS)
+
+# both runs go ahead, and the target fails at the end if either failed
+gate:
+	@status=0; \
+	for target in $(GATE_TARGETS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$target || status=1; \
+	done; \
+	exit $$status
+
+# the BC-RT message end to end, from a random start as in the RTL run
+gate-bc-rt: $(GATE_NETLIST)
+	$(TOP_RUN) $(GATE_BUILD)/bc_rt $(TOP_LEVEL) test_bc_rt $(TOP_SEED) dv/tb/tb_gate.f \
+	  $(abspath $(GATE_NETLIST)) $(GATE_SIM_ARGS) $(SIM_RANDOM_INIT_ARGS)
+
+# every control output known from X through reset
+gate-reset: $(GATE_NETLIST)
+	mkdir -p $(GATE_BUILD)/reset
+	$(GATE_RESET_CMD) $(GATE_NETLIST) > $(GATE_BUILD)/reset/sim.log 2>&1 || { tail -20 $(GATE_BUILD)/reset/sim.log; exit 1; }
+	@grep -e 'reset from X: passed' $(GATE_BUILD)/reset/sim.log || { echo "FAIL: no pass line"; exit 1; }
