@@ -34,8 +34,9 @@ for lib in "$@"; do
   libs="${libs:+$libs, }'$(realpath "$lib")'"
 done
 
-# fill and decap cells of a routed netlist have no pins and are dropped, and
-# antenna diodes only load their nets; the pass line counts both
+# no cell is taken out of a routed netlist, because the checker drops fill and
+# decap cells, which have no pins, and lets off antenna diodes, which only load
+# a net
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
