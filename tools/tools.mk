@@ -54,5 +54,8 @@ EQUIV_BUDGET_S := 1800
 GATE_MODELS := $(IHP_STDCELL)/verilog/sg13g2_stdcell.v $(IHP_STDCELL)/verilog/sg13g2_udp.v \
   $(IHP_SRAM)/verilog/$(SRAM_MACRO).v $(IHP_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 GATE_SIM_ARGS = -DFUNCTIONAL -nospecify $(GATE_MODELS)
+# the cocotb runs take two threads, because the simulator runs a netlist far
+# slower once cocotb is loaded
+GATE_TOP_ARGS := --threads 2
 # four-state from X, no random start
 GATE_RESET_CMD = poppy sim -F dv/tb/tb_gate.f --top tb_gate_reset --timescale 1ns/1ps $(GATE_SIM_ARGS)
