@@ -14,10 +14,10 @@ gate:
 	done; \
 	exit $$status
 
-# the BC-RT message end to end, from a random start as in the RTL run
+# the BC-RT message end to end, with every flop starting from X
 gate-bc-rt: $(GATE_NETLIST)
 	$(TOP_RUN) $(GATE_BUILD)/bc_rt $(TOP_LEVEL) test_bc_rt $(TOP_SEED) dv/tb/tb_gate.f \
-	  $(abspath $(GATE_NETLIST)) $(GATE_SIM_ARGS) $(SIM_RANDOM_INIT_ARGS)
+	  $(abspath $(GATE_NETLIST)) $(GATE_SIM_ARGS) $(GATE_TOP_ARGS)
 
 # every control output known from X through reset
 gate-reset: $(GATE_NETLIST)
