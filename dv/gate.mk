@@ -2,7 +2,7 @@
 
 GATE_BUILD := build/gate
 GATE_NETLIST := $(SYNTH_DIR)/ep_bc.v
-GATE_TARGETS := gate-bc-rt gate-reset
+GATE_TARGETS := gate-reset gate-bc-rt
 
 .PHONY: gate $(GATE_TARGETS)
 
