@@ -60,6 +60,7 @@ pnr: synth
 	cp syn/ep_bc.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_CMD) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	python3 syn/pnr_report.py $(PNR_DIR)
+	$(MAKE) --no-print-directory equiv-routed ROUTED_NETLIST=$(PNR_RESULTS)/6_final.v
 
 # deliberate one-line faults, each on a copy, against the test named in its row
 mutants:

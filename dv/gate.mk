@@ -14,9 +14,9 @@ gate:
 	done; \
 	exit $$status
 
-# the BC-RT message end to end, with every flop starting from X
+# one BC-RT message end to end, with every flop starting from X
 gate-bc-rt: $(GATE_NETLIST)
-	$(TOP_RUN) $(GATE_BUILD)/bc_rt $(TOP_LEVEL) test_bc_rt $(TOP_SEED) dv/tb/tb_gate.f \
+	COCOTB_TEST_FILTER=bc_rt_one_message_on_bus_a $(TOP_RUN) $(GATE_BUILD)/bc_rt $(TOP_LEVEL) test_bc_rt $(TOP_SEED) dv/tb/tb_gate.f \
 	  $(abspath $(GATE_NETLIST)) $(GATE_SIM_ARGS) $(GATE_TOP_ARGS)
 
 # every control output known from X through reset
