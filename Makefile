@@ -64,7 +64,7 @@ pnr: synth
 
 # deliberate one-line faults, each on a copy, against the test named in its row
 mutants:
-	python3 dv/mutants/run.py --jobs $(NPROC)
+	python3 dv/mutants/run.py --jobs $(NPROC) --timeout 1800
 
 # every unit's share
 mutants-ci: mutants

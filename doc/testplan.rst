@@ -431,8 +431,8 @@ are counted and listed but do not fail the target. It writes
 ``build/cov/summary.txt``, with the figures per file and every point not
 reached, and annotated sources in ``build/cov/annotated``.
 
-The last run of ``make coverage COV_JOBS=3``, on seed 1, gave these
-figures.
+The last run of ``make coverage``, on seed 1 and 8 jobs on a clean clone,
+gave these figures.
 
 .. list-table::
    :header-rows: 1
@@ -440,24 +440,22 @@ figures.
 
    * - Measure
      - Result
-   * - line and branch points of ``rtl/``, after 19 exclusions covering
-       20 points
-     - 1,219 of 1,228 (99.3 %)
+   * - line and branch points of ``rtl/``, after the listed exclusions
+     - 1,286 of 1,302 (98.8 %)
    * - cover points of the test plan
      - 143 of 143
    * - cover properties of the RTL units
-     - 67 of 81
+     - 79 of 97
    * - test modules run
-     - 14 of 14, all passed but for the two known failures of
-       ``test_closure``
-   * - wall time on 3 jobs
-     - 18 minutes
+     - 15 of 15, all passed
+   * - wall time on 8 jobs, beside a mutant run on 8 jobs
+     - 26 minutes
 
 Eight of the exclusions are states and transitions of the retry engine,
 the sequencer and the lookahead that no legal stimulus reaches, each with
 its reason in the file. They were found by reading the RTL, not proved.
 
-The nine points not reached are these.
+The 16 points not reached are these.
 
 .. list-table::
    :header-rows: 1
@@ -466,14 +464,15 @@ The nine points not reached are these.
    * - Point
      - Reason
    * - ``ep_mnch_dec.sv``, the pending word at a pinned crossing, the
-       clamps of the mid-sync offset and activity after the parity bit that
-       is not a sync (4 points)
-     - they need contiguous words whose sync halves or crossings lie beyond
-       the jitter limit, or words with extra bits, which no test drives yet
+       clamps of the mid-sync offset, activity after the parity bit that is
+       not a sync, and the held crossing at the middle of a first half with
+       its resolution (12 points)
+     - the top-level tests drive no words beyond the jitter limit, no words
+       with extra bits and no crossings at exactly ±120 ns with moved onsets.
+       The held crossing is driven by the decoder's own testbench
+       (``test_dec_jitter``), which the coverage run does not include
    * - ``ep_health.sv``, ``failures`` held at 0xFFFF
      - 65,535 faults of one RT on one bus take about 150 million clocks
-   * - ``ep_sched.sv``, a flush that meets an aperiodic head in flight
-     - no test flushes the queue while its head is accepted and armed
    * - ``ep_sched_timer.sv``, the frame time held at its maximum
      - it needs 2^24 clocks without a tick
    * - ``ep_msg_seq.sv``, the end of an attempt while a RAM access is
