@@ -13,6 +13,7 @@ include dv/formal/formal.mk
 include dv/coverage.mk
 include dv/gate.mk
 include syn/equiv.mk
+include dv/rt/rt.mk
 
 RTL_FILES := rtl/ep_bc.f
 SRAM_STUB := syn/sram_macro_stub.v
@@ -22,7 +23,7 @@ SRAM_STUB := syn/sram_macro_stub.v
 ci: lint elab test formal mutants-ci coverage
 
 # lint: both shipped builds, simulation and synthesis
-lint: lint-sim lint-synth
+lint: lint-sim lint-synth $(RT_LINT_TARGETS)
 
 lint-sim:
 	verilator --lint-only -Wall -Irtl/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) --top-module ep_bc
@@ -34,11 +35,11 @@ lint-synth:
 	  $(SRAM_STUB) --top-module ep_bc
 	slang -DSYNTHESIS -Irtl/pkg -F $(RTL_FILES) $(SRAM_STUB) --top ep_bc --quiet
 
-elab:
+elab: $(RT_ELAB_TARGETS)
 	$(ELAB_CMD)
 
 # every test module runs, in parallel; the summary fails on any failure or missing result
-TEST_TARGETS = test-dec $(TOP_TARGETS) $(SCHED_TARGETS) $(CORNERS_TARGETS)
+TEST_TARGETS = test-dec $(TOP_TARGETS) $(SCHED_TARGETS) $(CORNERS_TARGETS) $(RT_TEST_TARGETS)
 TEST_SUMMARY := build/test-summary.txt
 
 test:

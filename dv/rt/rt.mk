@@ -1,0 +1,6 @@
+# remote terminal lint, elaboration and tests, included from the repository root
+
+RT_FILES := rtl/ep_rt.f
+RT_LINT_TARGETS :=
+RT_ELAB_TARGETS :=
+RT_TEST_TARGETS :=
