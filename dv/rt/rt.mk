@@ -1,6 +1,9 @@
-# remote terminal lint, elaboration and tests, included from the repository root
+# remote terminal lint, elaboration, synthesis and tests, included from the repository root
 
 RT_FILES := rtl/ep_rt.f
 RT_LINT_TARGETS :=
 RT_ELAB_TARGETS :=
 RT_TEST_TARGETS :=
+
+include dv/rt/build.mk
+include dv/rt/tests.mk

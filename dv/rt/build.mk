@@ -1,0 +1,1 @@
+# remote terminal lint, elaboration and synthesis targets

@@ -1,0 +1,1 @@
+# remote terminal top-level test targets
