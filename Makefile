@@ -26,14 +26,14 @@ ci: lint elab test formal mutants-ci coverage
 lint: lint-sim lint-synth $(RT_LINT_TARGETS)
 
 lint-sim:
-	verilator --lint-only -Wall -Irtl/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) --top-module ep_bc
-	slang -Irtl/pkg -F $(RTL_FILES) --top ep_bc -Werror=default --quiet
+	verilator --lint-only -Wall -Irtl/common/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) --top-module ep_bc
+	slang -Irtl/common/pkg -F $(RTL_FILES) --top ep_bc -Werror=default --quiet
 
 # the synthesis build reads the RAM macro's port stub, as synthesis does
 lint-synth:
-	verilator --lint-only -Wall -DSYNTHESIS -Irtl/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) \
+	verilator --lint-only -Wall -DSYNTHESIS -Irtl/common/pkg rtl/lint/verilator.vlt -F $(RTL_FILES) \
 	  $(SRAM_STUB) --top-module ep_bc
-	slang -DSYNTHESIS -Irtl/pkg -F $(RTL_FILES) $(SRAM_STUB) --top ep_bc --quiet
+	slang -DSYNTHESIS -Irtl/common/pkg -F $(RTL_FILES) $(SRAM_STUB) --top ep_bc --quiet
 
 elab: $(RT_ELAB_TARGETS)
 	$(ELAB_CMD)

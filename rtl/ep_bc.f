@@ -1,11 +1,12 @@
+common/pkg/ep_common_pkg.sv
 pkg/ep_pkg.sv
 pkg/ep_reg_pkg.sv
-lib/ep_sync_2ff.sv
-lib/ep_rst_sync.sv
-lib/ep_sram_2048x64.sv
-enc/ep_mnch_enc.sv
-dec/ep_mnch_dec_filter.sv
-dec/ep_mnch_dec.sv
+common/lib/ep_sync_2ff.sv
+common/lib/ep_rst_sync.sv
+common/lib/ep_sram_2048x64.sv
+common/enc/ep_mnch_enc.sv
+common/dec/ep_mnch_dec_filter.sv
+common/dec/ep_mnch_dec.sv
 seq/ep_seq_pkg.sv
 seq/ep_seq_timer.sv
 seq/ep_seq_trail.sv

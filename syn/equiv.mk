@@ -3,7 +3,7 @@
 EQUIV_DIR := build/equiv
 SYNTH_NETLIST := $(SYNTH_DIR)/ep_bc.v
 ROUTED_NETLIST ?=
-SYNTH_INPUTS := $(addprefix rtl/,$(shell cat rtl/ep_bc.f)) $(wildcard rtl/pkg/*.svh) \
+SYNTH_INPUTS := $(addprefix rtl/,$(shell cat rtl/ep_bc.f)) $(wildcard rtl/common/pkg/*.svh) \
   syn/ep_bc.sdc syn/sram_macro_stub.v
 
 .PHONY: equiv-synth equiv-routed

@@ -1,4 +1,5 @@
 module ep_bc_cover
+  import ep_common_pkg::*;
   import ep_pkg::*;
   import ep_seq_pkg::window_time_t;
 (

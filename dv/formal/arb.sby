@@ -12,14 +12,15 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -I. ep_pkg.sv ep_formal_power.sv ep_host_first.sv ep_sram_2048x64.sv ep_macro_formal.sv ep_host_arb.sv ep_arb_observer.sv ep_arb_formal.sv --top ep_arb_formal
+read_slang -DSYNTHESIS -DFORMAL -I. ep_common_pkg.sv ep_pkg.sv ep_formal_power.sv ep_host_first.sv ep_sram_2048x64.sv ep_macro_formal.sv ep_host_arb.sv ep_arb_observer.sv ep_arb_formal.sv --top ep_arb_formal
 prep -top ep_arb_formal
 
 [files]
 ep_formal_power.sv
+../../rtl/common/pkg/ep_common_pkg.sv
 ../../rtl/pkg/ep_pkg.sv
-../../rtl/pkg/ep_assert.svh
-../../rtl/lib/ep_sram_2048x64.sv
+../../rtl/common/pkg/ep_assert.svh
+../../rtl/common/lib/ep_sram_2048x64.sv
 ../../rtl/host/ep_host_first.sv
 ../../rtl/host/ep_host_arb.sv
 ep_macro_formal.sv

@@ -1,5 +1,5 @@
 module ep_arb_formal
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 #(
     parameter int unsigned NumBlock = 5
 ) (

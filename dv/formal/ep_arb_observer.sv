@@ -1,5 +1,5 @@
 module ep_arb_observer
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 #(
     parameter int unsigned NumReq = 6
 ) (

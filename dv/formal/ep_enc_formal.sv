@@ -1,4 +1,5 @@
 module ep_enc_formal
+  import ep_common_pkg::*;
   import ep_pkg::*;
 (
     input  logic     clk_i,
@@ -53,7 +54,8 @@ module ep_enc_formal
       .rst_ni          (core_rst_n),
       .out_rst_ni      (rst_ni),
       .frame_i         (frame_i),
-      .timing_i        (timing_i),
+      .gap_i           (timing_i.gap),
+      .failsafe_i      (timing_i.failsafe),
       .word_valid_i    (word_valid_i),
       .word_i          (word_i),
       .word_first_i    (word_first_i),

@@ -1,4 +1,5 @@
 module ep_log_event_observer
+  import ep_common_pkg::*;
   import ep_pkg::*;
 #(
     parameter int unsigned Depth = 4

@@ -153,7 +153,7 @@ def prove(row, work, timeout):
     sources = " ".join(str(path) for path in others + [gold, gate, FORMAL_POWER, miter])
     (proof / "miter.sby").write_text(
         "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
-        f"read_slang -DSYNTHESIS -DFORMAL -I{ROOT / 'rtl' / 'pkg'} {sources} --top {module}_miter\n"
+        f"read_slang -DSYNTHESIS -DFORMAL -I{ROOT / 'rtl' / 'common' / 'pkg'} {sources} --top {module}_miter\n"
         f"prep -top {module}_miter\n")
     try:
         proc = subprocess.run(["sby", "-f", "miter.sby"], cwd=proof, capture_output=True, text=True,

@@ -1,4 +1,4 @@
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 from bus import SYNC_HALF, WORD
 from model import FIT_TIMEOUT, INPUT_LATENCY, NEVER_FITS, SKIPPED, Message, Model
@@ -21,6 +21,10 @@ SHARED_PLACES = 32
 END_LEAD = 64
 END_PASS = 16
 
+# clocks from the onset of a hold within which the block returns a head that
+# the hold withdrew; a flush in them may find the head accepted or queued
+RETURN_SLACK = 32
+
 
 @dataclass
 class Head:
@@ -30,6 +34,9 @@ class Head:
     settings: object = None
     ticks: int = 0
     judged: bool = False
+    accepted: int = None
+    withdrawn: int = None
+    behind: list = field(default_factory=list)
 
 
 class FrameModel(Model):
@@ -53,6 +60,8 @@ class FrameModel(Model):
         self.queue_events = []
         self.push_results = []
         self.seen_pushes = {}
+        self.flush_results = []
+        self.seen_flushes = {}
         self.lengths = []
         self.accepted_heads = []
         self.failed = []
@@ -160,8 +169,12 @@ class FrameModel(Model):
         if taken is not None:
             self.seen_pushes[time] = taken
 
-    def flush(self, time):
+    def flush(self, time, spared=None):
+        """A COMMAND.FLUSH answered at `time`; `spared` tells whether the
+        block spared the head, used only where the model leaves it open."""
         self.queue_events.append((time, "flush", None))
+        if spared is not None:
+            self.seen_flushes[time] = spared
 
     def deliver(self, until):
         """Queue writes up to `until`, in order. A flush ends every entry
@@ -186,12 +199,39 @@ class FrameModel(Model):
                 if taken or (taken is None and self.seen_pushes.get(time)):
                     self.queue.append(Head(index, time))
             else:
-                for head in self.queue:
+                kept = self.queue[:1] if self.queue and self.spares(self.queue[0], time) else []
+                for head in self.queue[len(kept):]:
+                    self.leave(head, time)
                     self.skip(head.index, time, scheduled=False)
-                    self.flushed.append(time)
-                self.queue = []
+                    if kept:
+                        kept[0].behind.append((self.held_ends.pop(), len(self.flushed)))
+                        self.flushed.append(None)
+                    else:
+                        self.flushed.append(time)
+                self.queue = kept
             self.note_length(time)
             self.capture_head(time)
+
+    def spares(self, head, time):
+        """A head that a hold withdrew is accepted from its acceptance until
+        the block has returned it to the queue, and a flush meanwhile spares
+        it. Near either edge the block's answer is followed."""
+        spared = head.accepted is not None and head.accepted <= time <= head.withdrawn + RETURN_SLACK
+        if spared and (time <= head.accepted + ARM_SLACK or time >= head.withdrawn):
+            self.flush_results.append((time, None))
+            return bool(self.seen_flushes.get(time))
+        self.flush_results.append((time, spared))
+        return spared
+
+    def leave(self, head, end):
+        """The flushed ends that waited behind a spared head pass the engine
+        one after the other once the head's own end has."""
+        for step, (held, position) in enumerate(head.behind, 1):
+            message, event = held
+            message.cause = message.end = event.cause = end + step
+            self.flushed[position] = end + step
+            self.held_ends.append(held)
+        head.behind = []
 
     def note_length(self, time):
         self.lengths.append((time, len(self.queue)))
@@ -272,7 +312,8 @@ class FrameModel(Model):
         pass one at a time, each taking at least one clock."""
         times = []
         earliest = latest = None
-        for decided in sorted(self.passes_engine(cause) for cause in self.flushed):
+        for decided in sorted(float("inf") if cause is None else self.passes_engine(cause)
+                              for cause in self.flushed):
             earliest = max(decided, earliest if earliest is not None else decided) + 1
             latest = max(decided + END_LEAD, latest if latest is not None else decided) + END_PASS
             times.append((decided, earliest, latest))
@@ -312,6 +353,7 @@ class FrameModel(Model):
             held = hold[1] + settings.gap
             if held - t0 + self.duration(head) + settings.gap > bound:
                 self.withdrawn.append((head.index, hold))
+                head.accepted, head.withdrawn = now, hold[0]
                 self.free = hold[0] + 1
                 return None
         self.queue.pop(0)
@@ -324,6 +366,7 @@ class FrameModel(Model):
         self.arm_slack = ARM_SLACK + owed
         self.gap_slack = (0 if self.frames_running else FIT_LEAD) + (ARM_SLACK + owed if owed else 0)
         self.run(message, now, hold)
+        self.leave(head, message.end)
         self.accepted_heads.append((now, message.attempts[0].start if message.attempts else message.end))
         self.capture_head(self.free)
         return message
@@ -338,6 +381,7 @@ class FrameModel(Model):
             self.queue.pop(0)
             self.note_length(tick)
             self.fail(head.index, FIT_TIMEOUT, tick)
+            self.leave(head, tick)
             self.failed.append(tick)
             self.capture_head(tick)
 

@@ -1,4 +1,4 @@
--I ../../rtl/pkg
+-I ../../rtl/common/pkg
 -F ../../rtl/ep_bc.f
 tb_ep_assert_enable.sv
 tb_ep_bc_lane.sv

@@ -1,7 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_ep_bc
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 #(
     parameter int unsigned XcvrDelayPs = 50_000
 ) (

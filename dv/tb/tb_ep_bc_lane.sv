@@ -3,7 +3,7 @@
 `include "ep_assert.svh"
 
 module tb_ep_bc_lane
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 #(
     parameter int unsigned XcvrDelayPs = 50_000
 ) (

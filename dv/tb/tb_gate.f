@@ -1,5 +1,5 @@
--I ../../rtl/pkg
-../../rtl/pkg/ep_pkg.sv
+-I ../../rtl/common/pkg
+../../rtl/common/pkg/ep_common_pkg.sv
 tb_gate_ram_fill.sv
 tb_ep_assert_enable.sv
 tb_ep_bc_lane.sv

@@ -2,7 +2,7 @@
 
 module tb_gate_reset;
 
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 
   localparam int unsigned PowerUpClocks = 4;
   localparam int unsigned HoldClocks = 16;

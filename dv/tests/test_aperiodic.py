@@ -4,6 +4,7 @@ import cocotb
 
 from axi import OKAY, SLVERR
 from bench import start_log_reader
+from bus import SYNC_HALF
 from frames import (check_run, finish, good_rts, inject_status, open_scenario, plain, predict, rng_for, settle,
                     span, start_deviations, verify)
 from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
@@ -318,6 +319,86 @@ async def hold_withdraws_an_armed_aperiodic_message(dut):
     seen = [start for _, start, item in bench.starts()
             if item.words and item.words[0].data == scenario.descriptors[3].command1]
     checker.expect(len(seen) == 1 and seen[0] > fixed, f"aperiodic starts {seen}, fixed start at {fixed}")
+    checker.check()
+
+
+@cocotb.test()
+async def flush_swept_across_a_hold_that_returns_the_head(dut):
+    """The hold of hold_withdraws_an_armed_aperiodic_message once a frame, with an entry queued behind the head, and
+    a flush one clock later in each frame, from before the hold's onset until after the head is back in the queue.
+    A flush while the head is accepted spares it: it returns to the head, runs after the fixed start and the entry
+    behind it ends as skipped after it. A flush once the head is back in the queue ends both as skipped. The
+    outcome changes once along the sweep, and both must appear."""
+    rng = rng_for(36)
+    gap = 400
+    head, behind = 3, 4
+    delays = range(-8, 41)
+    bench, scenario = await open_scenario(dut, "flush_swept_across_a_hold_that_returns_the_head",
+                                          minor_period=40_000, minor_count=1, gap=gap)
+    good_rts(scenario, rng)
+    scenario.behave(2, Behaviour(Reply(response_time=RESPONSE)))
+    scenario.behave(29, Behaviour(MUTE))
+    scenario.add(1, plain(scenario, 2, 1, log_success=True))
+    scenario.add(2, plain(scenario, 3, 1, bus=1, log_success=True))
+    scenario.add(head, plain(scenario, 5, 4, log_success=True))
+    scenario.add(behind, plain(scenario, 6, 2, log_success=True))
+    limit = FIRST_END + gap + span(scenario, scenario.descriptors[head]) + gap + 300
+    scenario.schedule(0, 1, FIRST_OFFSET)
+    scenario.schedule(0, 2, limit)
+    await scenario.load()
+    await scenario.begin(len(delays), aperiodic=True)
+
+    # the unasked status word's sync starts SYNC_HALF before its mid-sync
+    host = scenario.host
+    mid = FIRST_END + gap - 20
+    onset = mid - SYNC_HALF
+    pushed, unasked, flushes, statuses = [], [], [], []
+    for frame, delay in enumerate(delays):
+        t0 = scenario.ticks[frame]
+        await bench.wait_until(t0 + PUSH_AT)
+        for index in (head, behind):
+            await host.reg_write(REGS.APER_PUSH, index)
+            pushed.append((bench.axi.last_write_time, index))
+        lag = pushed[-2][0] - (t0 + PUSH_AT)
+        unasked.append((t0 + mid, inject_status(bench, 29, 0, t0 + mid), 0))
+        await bench.wait_until(t0 + onset + delay - lag)
+        await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
+        flushes.append(bench.axi.last_write_time)
+        statuses.append((bench.now(), await host.reg_read(REGS.APER_STATUS)))
+    await finish(scenario)
+    await scenario.collect()
+
+    checker = scenario.checker
+    checker.equal([time - t0 - onset for time, t0 in zip(flushes, scenario.ticks)], list(delays),
+                  "flush times from the hold's onset")
+    command = scenario.descriptors[head].command1
+    outcomes = []
+    for frame, t0 in enumerate(scenario.ticks):
+        ran = [start for _, start, item in bench.starts()
+               if item.words and item.words[0].data == command and t0 <= start < t0 + scenario.settings.minor_period]
+        outcomes.append(bool(ran))
+    model = predict(scenario)
+    for time, index in pushed:
+        model.push(time, index)
+    for time, word, bus in unasked:
+        model.unasked_response(time, word, bus)
+    for time, spared in zip(flushes, outcomes):
+        model.flush(time, spared)
+    model.run_schedule(scenario.lists, scenario.ticks, scenario.frames)
+
+    spared_at = [delay for delay, spared in zip(delays, outcomes) if spared]
+    dut._log.info(f"head spared by flushes at {spared_at} clocks from the hold's onset")
+    open_at = [time - t0 - onset for (time, decided), t0 in zip(model.flush_results, scenario.ticks)
+               if decided is None]
+    dut._log.info(f"flushes the model leaves open at {open_at} clocks from the hold's onset")
+    checker.equal([index for index, _ in model.withdrawn], [head] * len(delays), "model: withdrawals")
+    checker.equal(outcomes, sorted(outcomes, reverse=True), "the flush spares the head up to one clock, not after")
+    checker.expect(True in outcomes and False in outcomes, "the sweep did not cross the head's return")
+    for (time, value), spared in zip(statuses, outcomes):
+        checker.equal(value, int(spared), f"APER_STATUS at {time}, after the flush")
+        checker.equal(value, model.queue_length(time), f"model: APER_STATUS at {time}")
+    check_end_order(checker, model, scenario.log.entries)
+    await verify(scenario, model)
     checker.check()
 
 

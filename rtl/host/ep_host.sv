@@ -1,4 +1,5 @@
 module ep_host
+  import ep_common_pkg::*;
   import ep_pkg::*;
 #(
     parameter int unsigned NumRamPorts   = 3,

@@ -1,5 +1,5 @@
 module ep_host_arb
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 #(
     parameter int unsigned NumBlock = 5
 ) (

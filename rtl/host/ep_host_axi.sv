@@ -1,5 +1,5 @@
 module ep_host_axi
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,

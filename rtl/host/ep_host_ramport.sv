@@ -1,4 +1,5 @@
 module ep_host_ramport
+  import ep_common_pkg::*;
   import ep_pkg::*;
 (
     input  logic                         clk_i,

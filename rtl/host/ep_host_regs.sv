@@ -1,4 +1,5 @@
 module ep_host_regs
+  import ep_common_pkg::*;
   import ep_pkg::*;
   import ep_reg_pkg::*;
 (

@@ -5,5 +5,6 @@ lint_off -rule SYNCASYNCNET
 lint_off -file "*/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
 // package constants serve the RTL, the testbench and the documents alike, so not every one is read by the RTL
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/pkg/*"
 // the RAM macro's port stub has ports only, like the black box that synthesis sees
 lint_off -file "*syn/sram_macro_stub.v"

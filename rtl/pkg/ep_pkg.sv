@@ -1,27 +1,10 @@
 package ep_pkg;
 
-  // bus timing in clocks
-  localparam int unsigned HalfBitClks = 32;
-  localparam int unsigned BitClks = 64;
-  localparam int unsigned WordBits = 20;
-  localparam int unsigned WordClks = 1280;
-  localparam int unsigned MidSyncClks = 96;
-  localparam int unsigned MidParityClks = 1248;
-  localparam int unsigned SyncToParityClks = 1152;
-
-  localparam int unsigned NumBuses = 2;
-  localparam int unsigned NumRts = 31;
-  localparam int unsigned BroadcastRt = 31;
-  localparam int unsigned MaxDataWords = 32;
+  import ep_common_pkg::*;
 
   // field widths
-  localparam int unsigned TimeW = 64;
-  localparam int unsigned OffsetW = 24;
-  localparam int unsigned FrameSeqW = 2;
-  localparam int unsigned GapW = 12;
   localparam int unsigned TimeoutW = 12;
   localparam int unsigned RespTimeW = 12;
-  localparam int unsigned FailsafeW = 17;
   localparam int unsigned DurationW = 20;
   localparam int unsigned FitW = 26;
   localparam int unsigned DescIndexW = 8;
@@ -50,76 +33,13 @@ package ep_pkg;
   localparam int unsigned MinLogSizeLog2 = 4;
   localparam int unsigned MaxLogSizeLog2 = 9;
 
-  // message ram
-  localparam int unsigned RamRows = 2048;
-  localparam int unsigned RamAddrW = 11;
-  localparam int unsigned RamDataW = 64;
-  localparam int unsigned RamLanes = 4;
+  // message ram rows
   localparam int unsigned DescRowBase = 'h000;
   localparam int unsigned HealthRowBase = 'h200;
   localparam int unsigned MinorTableRowBase = 'h280;
   localparam int unsigned DataRowBase = 'h2a0;
 
-  // fixed latencies shared between units
-  localparam int unsigned RamReadLatency = 2;
-  localparam int unsigned DecInputLatency = 6;
-  localparam int unsigned DecConfirmDelay = 82;
-  localparam int unsigned DecEndDelay = 2;
-  localparam int unsigned DecBlankClks = 64;
-
-  // host address map (byte addresses)
-  localparam int unsigned AxiAddrW = 15;
-  localparam int unsigned AxiDataW = 32;
-  localparam logic [AxiAddrW-1:0] RamWindowBase = 15'h4000;
-
-  typedef logic [RamAddrW-1:0] ram_addr_t;
-  typedef logic [RamDataW-1:0] ram_data_t;
-  typedef logic [TimeW-1:0] chip_time_t;
-  typedef logic [OffsetW-1:0] offset_t;
   typedef logic [DescIndexW-1:0] desc_index_t;
-  typedef logic [4:0] rt_addr_t;
-
-  // line and word types
-  typedef enum logic {
-    SYNC_DATA = 1'b0,
-    SYNC_CMD  = 1'b1
-  } sync_e;
-
-  typedef struct packed {
-    sync_e       sync;
-    logic [15:0] data;
-  } tx_word_t;
-
-  typedef struct packed {
-    logic        err_manchester;
-    logic        err_parity;
-    logic        err_bit_count;
-    logic        contiguous;
-    sync_e       sync;
-    logic [15:0] data;
-    chip_time_t  tag;
-  } rx_word_t;
-
-  // command word fields
-  typedef struct packed {
-    rt_addr_t     rt;
-    logic         transmit;
-    logic [4:0]   subaddress;
-    logic [4:0]   count;
-  } command_t;
-
-  typedef struct packed {
-    rt_addr_t    rt;
-    logic        message_error;
-    logic        instrumentation;
-    logic        service_request;
-    logic [2:0]  reserved;
-    logic        broadcast_received;
-    logic        busy;
-    logic        subsystem_flag;
-    logic        dynamic_bus_control;
-    logic        terminal_flag;
-  } status_t;
 
   typedef enum logic [2:0] {
     XFER_BC_RT    = 3'd0,
@@ -191,21 +111,6 @@ package ep_pkg;
     logic [TimeoutW-1:0]  timeout;
     logic [GapW-1:0]      gap;
   } timing_t;
-
-  // start target: asap, or the frame and offset of a scheduled start
-  typedef struct packed {
-    logic                 asap;
-    logic [FrameSeqW-1:0] frame;
-    offset_t              offset;
-  } target_t;
-
-  // frame time base from the scheduler
-  typedef struct packed {
-    logic                 tick;
-    logic                 running;
-    logic [FrameSeqW-1:0] frame;
-    offset_t              now;
-  } frame_t;
 
   // message handed from the scheduler to the retry engine
   typedef enum logic [1:0] {
@@ -313,21 +218,6 @@ package ep_pkg;
     logic [StreakW-1:0]      consecutive;
     logic [HealthCountW-1:0] failures;
   } health_row0_t;
-
-  // ram port of a block requester
-  typedef struct packed {
-    logic                req;
-    logic                write;
-    ram_addr_t           addr;
-    ram_data_t           wdata;
-    logic [RamLanes-1:0] lanes;
-  } ram_req_t;
-
-  typedef struct packed {
-    logic      gnt;
-    logic      rvalid;
-    ram_data_t rdata;
-  } ram_rsp_t;
 
   // register configuration shared by the units
   typedef struct packed {

@@ -1,4 +1,5 @@
 module ep_retry_decode
+  import ep_common_pkg::*;
   import ep_pkg::*;
 (
     input  logic  [15:0] command1_i,

@@ -1,5 +1,6 @@
 package ep_sched_pkg;
 
+  import ep_common_pkg::*;
   import ep_pkg::*;
 
   // frame epochs, wider than the frame sequence so a walker that lags

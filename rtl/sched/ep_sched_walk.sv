@@ -1,4 +1,5 @@
 module ep_sched_walk
+  import ep_common_pkg::*;
   import ep_pkg::*;
   import ep_sched_pkg::*;
 (

@@ -1,6 +1,7 @@
 `include "ep_assert.svh"
 
 module ep_msg_seq
+  import ep_common_pkg::*;
   import ep_pkg::*;
   import ep_seq_pkg::*;
 (

@@ -1,6 +1,7 @@
 `include "ep_assert.svh"
 
 module ep_seq_check
+  import ep_common_pkg::*;
   import ep_pkg::*;
   import ep_seq_pkg::*;
 (

@@ -1,6 +1,6 @@
 package ep_seq_pkg;
 
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 
   // low chip time bits that resolve one response window
   localparam int unsigned WindowW = 16;

@@ -1,7 +1,7 @@
 `include "ep_assert.svh"
 
 module ep_seq_store
-  import ep_pkg::*;
+  import ep_common_pkg::*;
   import ep_seq_pkg::*;
 (
     input  logic        clk_i,

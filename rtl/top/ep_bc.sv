@@ -1,6 +1,7 @@
 `include "ep_assert.svh"
 
 module ep_bc
+  import ep_common_pkg::*;
   import ep_pkg::*;
 (
   input  logic                        clk_i,
@@ -158,7 +159,8 @@ module ep_bc
       .rst_ni          (rst_n),
       .out_rst_ni      (rst_ni),
       .frame_i         (frame),
-      .timing_i        (enc_timing),
+      .gap_i           (enc_timing.gap),
+      .failsafe_i      (enc_timing.failsafe),
       .word_valid_i    (enc_valid[bus]),
       .word_i          (enc_word),
       .word_first_i    (enc_first),
@@ -387,6 +389,10 @@ module ep_bc
   // bus B's gap timer copies bus A's and is read only by the checks below
   logic unused_gap_copies;
   assign unused_gap_copies = ^{enc_gap_expired, enc_gap_left[1]};
+
+  // the encoders take only the gap and the fail-safe time
+  logic unused_timing;
+  assign unused_timing = ^{enc_timing.resp_max, enc_timing.resp_min, enc_timing.timeout};
 
   // invariant 1, transmit half: one transmitter at a time
   `EP_ASSERT(one_transmitter, !(tx_inh_o[0] == 1'b0 && tx_inh_o[1] == 1'b0), clk_i, rst_n)

@@ -1,4 +1,5 @@
 module ep_enc_bench
+  import ep_common_pkg::*;
   import ep_pkg::*;
 #(
     parameter int unsigned FramePeriod = 3000

@@ -1,6 +1,7 @@
 `include "ep_assert.svh"
 
 module ep_log_sva
+  import ep_common_pkg::*;
   import ep_pkg::*;
 (
     input logic                          clk_i,

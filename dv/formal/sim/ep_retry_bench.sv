@@ -1,4 +1,5 @@
 module ep_retry_bench
+  import ep_common_pkg::*;
   import ep_pkg::*;
 (
     input  logic        clk_i,

@@ -1,4 +1,4 @@
--I ../../../rtl/pkg
+-I ../../../rtl/common/pkg
 -F ../../../rtl/ep_bc.f
 ../ep_formal_power.sv
 ../ep_enc_observer.sv

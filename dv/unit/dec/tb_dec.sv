@@ -1,5 +1,5 @@
 module tb_dec
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 #(
     parameter chip_time_t TimeStart = 64'h0123_4567_89ab_0000
 ) ();

@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from dec_bench import DecoderBench, log_report
-from line import CLOCK_PS, HIGH, IDLE, LOW, Line, Word, manchester_fits
+from line import CLOCK_PS, HALF_BIT, HIGH, IDLE, LOW, Line, Word, manchester_fits
 
 JITTER_PS = 120_000
 
@@ -131,6 +131,44 @@ async def single_errors(dut):
         line.idle(gap(rng))
         line.response(words)
     await run(bench, line, "single errors", malformed_release=False)
+
+
+def hidden_manchester_word(rng, command, bit):
+    """A word with a Manchester error in a data bit whose neighbours make the
+    error level the bit's own first half: bit - 1 and bit carry one value and
+    bit + 1 the other, so a decoder that takes the crossing ending the bit
+    for its mid-bit crossing reads the sent data and a good parity."""
+    value = rng.randrange(2)
+    data = rng.randrange(1 << 16)
+    for position, level in ((bit - 1, value), (bit, value), (bit + 1, 1 - value)):
+        mask = 1 << (15 - position)
+        data = data | mask if level else data & ~mask
+    return Word(command, data, manchester_bit=bit)
+
+
+@cocotb.test()
+async def manchester_error_before_early_crossing(dut):
+    """Every transition late by the jitter limit except the crossing that ends
+    a bit without a mid-bit crossing, which is early by it. That crossing
+    lies about 16 clocks after the grid's mid-bit point, where a late mid-bit
+    crossing would also lie, and the word must still carry the Manchester
+    error. The phase of the crossings is swept across the clock."""
+    bench, rng = await start(dut)
+    line = bench.line()
+    early = []
+    for index in range(192):
+        line.idle(gap(rng) + (index % 64) / 64)
+        words = response_words(rng, rng.randint(1, 4))
+        position = rng.randrange(len(words))
+        bit = rng.randint(1, 14)
+        words[position] = hidden_manchester_word(rng, words[position].command, bit)
+        mid_syncs = line.response(words)
+        early.append(mid_syncs[position] + (5 + 2 * bit) * HALF_BIT * CLOCK_PS)
+    line.idle(400)
+    for transition in line.transitions:
+        transition[0] += -JITTER_PS if transition[0] in early else JITTER_PS
+    line._check_order()
+    await run(bench, line, "Manchester error before an early crossing")
 
 
 @cocotb.test()

@@ -1,7 +1,7 @@
 `include "ep_assert.svh"
 
 module ep_mnch_dec
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 (
     input  logic       clk_i,
     input  logic       rst_ni,

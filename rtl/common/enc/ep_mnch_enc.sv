@@ -1,32 +1,33 @@
 `include "ep_assert.svh"
 
 module ep_mnch_enc
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                out_rst_ni,
-    input  frame_t              frame_i,
-    input  timing_t             timing_i,
-    input  logic                word_valid_i,
-    input  tx_word_t            word_i,
-    input  logic                word_first_i,
-    input  target_t             target_i,
-    output logic                word_ready_o,
-    input  logic                abort_i,
-    input  logic                hold_i,
-    input  logic                gap_restart_i,
-    input  logic                gap_restart_rx_i,
-    output logic                gap_expired_o,
-    output logic     [GapW-1:0] gap_left_o,
-    output logic                started_o,
-    output logic                mid_parity_o,
-    output logic                active_o,
-    output logic                end_o,
-    output logic                failsafe_trip_o,
-    output logic                tx_p_o,
-    output logic                tx_n_o,
-    output logic                tx_inh_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     out_rst_ni,
+    input  frame_t                   frame_i,
+    input  logic     [     GapW-1:0] gap_i,
+    input  logic     [FailsafeW-1:0] failsafe_i,
+    input  logic                     word_valid_i,
+    input  tx_word_t                 word_i,
+    input  logic                     word_first_i,
+    input  target_t                  target_i,
+    output logic                     word_ready_o,
+    input  logic                     abort_i,
+    input  logic                     hold_i,
+    input  logic                     gap_restart_i,
+    input  logic                     gap_restart_rx_i,
+    output logic                     gap_expired_o,
+    output logic     [     GapW-1:0] gap_left_o,
+    output logic                     started_o,
+    output logic                     mid_parity_o,
+    output logic                     active_o,
+    output logic                     end_o,
+    output logic                     failsafe_trip_o,
+    output logic                     tx_p_o,
+    output logic                     tx_n_o,
+    output logic                     tx_inh_o
 );
 
   localparam int unsigned HalvesPerWord = 2 * WordBits;
@@ -154,7 +155,7 @@ module ep_mnch_enc
   end
 
   assign since_d = (since_now == '1) ? since_now : since_now + GapW'(1);
-  assign gap_value = pending ? gap_q : timing_i.gap;
+  assign gap_value = pending ? gap_q : gap_i;
   assign gap_difference = {1'b0, gap_value} - {1'b0, since_now} - (GapW + 1)'(1);
   assign gap_left_o = gap_difference[GapW] ? '0 : gap_difference[GapW-1:0];
   assign gap_expired_o = (gap_left_o == '0);
@@ -230,8 +231,8 @@ module ep_mnch_enc
       target_frame_d = target_i.frame;
       target_zero_d = (target_i.offset == '0);
       target_before_d = target_i.offset - OffsetW'(1);
-      gap_d = timing_i.gap;
-      failsafe_d = (timing_i.failsafe == '0) ? '0 : timing_i.failsafe - FailsafeW'(1);
+      gap_d = gap_i;
+      failsafe_d = (failsafe_i == '0) ? '0 : failsafe_i - FailsafeW'(1);
       inhibit_d = 1'b0;
     end else if (accept && sending_q && !bypass && !inhibit_q) begin
       buffer_valid_d = 1'b1;
@@ -319,9 +320,9 @@ module ep_mnch_enc
   assign tx_n_o = tx_n_q;
   assign tx_inh_o = tx_inh_q;
 
-  // response timing and frame state are not used here
+  // the frame state is not used here
   logic unused;
-  assign unused = ^{timing_i.resp_max, timing_i.resp_min, timing_i.timeout, frame_i.running};
+  assign unused = frame_i.running;
 
   // checks
 `ifndef SYNTHESIS

@@ -1,7 +1,7 @@
 `include "ep_assert.svh"
 
 module ep_sram_2048x64
-  import ep_pkg::*;
+  import ep_common_pkg::*;
 (
     input  logic      clk_i,
     input  logic      req_i,
