@@ -11,7 +11,7 @@ SIM_RANDOM_INIT_ARGS = --two-state=random:$(SEED) --two-state-module ep_bc
 
 ELAB_CMD = gatesyn lint --top ep_bc --rules chip --no-latches --check-all \
   --ours syn/sram_macro_stub.v --empty-blackboxes \
-  -I rtl/pkg -F rtl/ep_bc.f
+  -I rtl/common/pkg -F rtl/ep_bc.f
 
 SYNTH_DIR := build/synth
 SYNTH_CMD = gatesyn --top ep_bc \
@@ -20,7 +20,7 @@ SYNTH_CMD = gatesyn --top ep_bc \
   --lef $(IHP_STDCELL)/lef/sg13g2_tech.lef --lef $(IHP_STDCELL)/lef/sg13g2_stdcell.lef \
   --lef $(IHP_SRAM)/lef/$(SRAM_MACRO).lef \
   --sdc syn/ep_bc.sdc --same-polarity --threads $(NPROC) \
-  --blackbox $(SRAM_MACRO) -I rtl/pkg -o $(SYNTH_DIR)/ep_bc.v --stat $(SYNTH_DIR)/cells.txt \
+  --blackbox $(SRAM_MACRO) -I rtl/common/pkg -o $(SYNTH_DIR)/ep_bc.v --stat $(SYNTH_DIR)/cells.txt \
   syn/sram_macro_stub.v -F rtl/ep_bc.f
 # the synthesis summary line that holds the cell count and the slack
 SYNTH_SUMMARY_PATTERN := FLOW-040
@@ -46,7 +46,7 @@ SYNTH_CMD += --stages $(SYNTH_STAGES)
 EQUIV_LIBS := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(IHP_SRAM)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
 EQUIV_REF_CMD = gatesyn ref --top ep_bc $(addprefix --lib ,$(EQUIV_LIBS)) \
-  --blackbox $(SRAM_MACRO) -I rtl/pkg syn/sram_macro_stub.v -F rtl/ep_bc.f
+  --blackbox $(SRAM_MACRO) -I rtl/common/pkg syn/sram_macro_stub.v -F rtl/ep_bc.f
 EQUIV_RUN := tools/equiv-run.sh
 EQUIV_BUDGET_S := 1800
 
