@@ -119,7 +119,20 @@ package ep_rt_pkg;
     logic        legal;
     word_count_t words;
     logic        sender_of_broadcast;
+    logic        log_success;
+    logic        irq;
   } rt_cmd_t;
+
+  // message engine phases
+  typedef enum logic [2:0] {
+    MSG_IDLE       = 3'd0,
+    MSG_RECEIVE    = 3'd1,
+    MSG_RTRT_WAIT  = 3'd2,
+    MSG_RTRT_WORD  = 3'd3,
+    MSG_REPLY_WAIT = 3'd4,
+    MSG_TRANSMIT   = 3'd5,
+    MSG_SUPERSEDED = 3'd6
+  } rt_msg_phase_e;
 
   // second command of an RT-RT transfer in which this RT receives
   typedef struct packed {
