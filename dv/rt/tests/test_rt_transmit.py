@@ -1,0 +1,120 @@
+import cocotb
+
+from rt_bench import open_bench
+from rt_buffers import CIRCULAR, PING_PONG, SINGLE, Config
+from rt_bus import cmd, data
+
+ADDRESS = 12
+GAP = 3000
+
+
+def words_of(rng, count):
+    return [rng.randrange(0x10000) for _ in range(count)]
+
+
+async def prepare(bench, subaddress, config, values=None, span=32):
+    await bench.descriptor(1, subaddress, config)
+    rng = bench.random
+    for base in sorted({config.buffer0, config.buffer1}):
+        await bench.write_words(base, values or words_of(rng, span))
+    bench.touched.add((1, subaddress))
+
+
+@cocotb.test()
+async def transmit_every_count_single(dut):
+    """Transmit commands of 1 to 32 words on both buses from single buffers;
+    status and data words, their timing and the log against the model."""
+    bench = await open_bench(dut, ADDRESS)
+    rng = bench.random
+    counts = list(range(1, 33))
+    rng.shuffle(counts)
+    for first in range(0, 32, 8):
+        group = counts[first:first + 8]
+        for k, count in enumerate(group):
+            await prepare(bench, 1 + k, Config(SINGLE, log_success=k % 2 == 0, buffer0=0x300 + 0x40 * k))
+        s = bench.soon()
+        for k, count in enumerate(group):
+            bench.send(bench.bc.transmit(k % 2, s, ADDRESS, 1 + k, count))
+            s += 1280 * (count + 2) + 384 + GAP
+        ends = await bench.check_round()
+        bench.expect_outcomes(ends, ["OK"] * 8, "single transmits")
+    bench.finish()
+
+
+@cocotb.test()
+async def transmit_ping_pong_swap(dut):
+    """Ping-pong transmit: the current buffer is sent until the host inverts
+    swap_toggle; the swap applies at the next transmit command."""
+    bench = await open_bench(dut, ADDRESS)
+    rng = bench.random
+    config = Config(PING_PONG, log_success=True, buffer0=0x800, buffer1=0x840)
+    await bench.descriptor(1, 4, config)
+    await bench.write_words(0x800, words_of(rng, 16))
+    await bench.write_words(0x840, words_of(rng, 16))
+    bench.touched.add((1, 4))
+    for round_number in range(5):
+        s = bench.soon()
+        bench.send(bench.bc.transmit(round_number % 2, s, ADDRESS, 4, 16))
+        bench.expect_outcomes(await bench.check_round(), ["OK"], f"ping-pong transmit {round_number}")
+        if round_number in (1, 2):
+            config.swap_toggle = not config.swap_toggle
+            await bench.write_words(0x840 if round_number == 1 else 0x800, words_of(rng, 16))
+            await bench.descriptor(1, 4, config)
+    bench.finish()
+
+
+@cocotb.test()
+async def transmit_circular(dut):
+    """A 32-word ring sends the next words of each transmit command and wraps."""
+    bench = await open_bench(dut, ADDRESS)
+    rng = bench.random
+    await prepare(bench, 6, Config(CIRCULAR, log_success=True, buffer0=0x900, ring_log2=5))
+    for _ in range(6):
+        s = bench.soon()
+        bench.send(bench.bc.transmit(rng.randrange(2), s, ADDRESS, 6, rng.randrange(7, 15)))
+        bench.expect_outcomes(await bench.check_round(), ["OK"], "ring transmit")
+    bench.finish()
+
+
+@cocotb.test()
+async def extra_word_at_reply_start(dut):
+    """A data word that follows the last expected one contiguously, at every
+    RESP_DELAY end point, ends the message as WORD_COUNT with no reply; a
+    command for this RT in that place is served."""
+    bench = await open_bench(dut, ADDRESS)
+    rng = bench.random
+    await bench.descriptor(0, 2, Config(SINGLE, buffer0=0x300))
+    await bench.write_words(0x300, [0] * 8)
+    bench.touched.add((0, 2))
+    for delay in (320, 384, 768):
+        await bench.set_resp_delay(delay)
+        s = bench.soon()
+        words = [cmd(ADDRESS, 0, 2, 3)] + [data(v) for v in words_of(rng, 4)]
+        bench.send(bench.bc.send(0, words, s))
+        bench.expect_outcomes(await bench.check_round(), ["WORD_COUNT"], f"extra data word, delay {delay}")
+        s = bench.soon()
+        words = [cmd(ADDRESS, 0, 2, 2)] + [data(v) for v in words_of(rng, 2)] + [cmd(ADDRESS, 1, 0, 2)]
+        bench.send(bench.bc.send(1, words, s))
+        bench.expect_outcomes(await bench.check_round(), ["WORD_COUNT", "OK"],
+                              f"status mode code after the data, delay {delay}")
+        s = bench.soon()
+        bench.send(bench.bc.send(1, [cmd(ADDRESS, 1, 0, 2), data(0x5555)], s))
+        bench.expect_outcomes(await bench.check_round(), ["WORD_COUNT"], f"data word after a mode code, {delay}")
+    await bench.check_words(0x300, 8)
+    bench.finish()
+
+
+@cocotb.test()
+async def late_reply_after_noise(dut):
+    """Line activity that forms no sync between P and the reply start holds
+    the reply, which then starts late and ends as LATE_REPLY."""
+    bench = await open_bench(dut, ADDRESS)
+    await prepare(bench, 5, Config(SINGLE, buffer0=0x300))
+    for bus in (0, 1):
+        for before, clocks in ((60, 200), (20, 120)):
+            s = bench.soon()
+            bench.send(bench.bc.transmit(bus, s, ADDRESS, 5, 3))
+            start = s + 1152 + 384 - 96
+            bench.send(bench.junk.noise(bus, start - before, clocks))
+            bench.expect_outcomes(await bench.check_round(), ["LATE_REPLY"], f"noise {before} before the reply")
+    bench.finish()
