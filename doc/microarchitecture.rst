@@ -190,6 +190,11 @@ Encoder
 * ``failsafe_trip`` pulses when the transmitter has been active for
   ``FAILSAFE`` clocks. The encoder then idles its pins and discards words until
   the next ``word_first``.
+* ``stop`` idles the pins from the next clock edge and ends the transmission
+  without an ``end`` pulse. Like a trip, it drops the waiting word and
+  discards words until the next ``word_first``. The bus controller ties it
+  to 0. The remote terminal uses it for superseding commands and for clearing
+  ``ENABLE``.
 
 Decoder
 -------

@@ -62,6 +62,7 @@ module ep_enc_formal
       .target_i        (target_i),
       .word_ready_o    (word_ready_o),
       .abort_i         (abort_i),
+      .stop_i          (1'b0),
       .hold_i          (hold_i),
       .gap_restart_i   (gap_restart_i),
       .gap_restart_rx_i(gap_restart_rx_i),

@@ -167,6 +167,7 @@ module ep_bc
       .target_i        (enc_target),
       .word_ready_o    (enc_ready[bus]),
       .abort_i         (enc_abort[bus]),
+      .stop_i          (1'b0),
       .hold_i          (start_hold),
       .gap_restart_i   (gap_restart),
       .gap_restart_rx_i(gap_restart_rx),

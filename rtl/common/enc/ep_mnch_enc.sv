@@ -15,6 +15,7 @@ module ep_mnch_enc
     input  target_t                  target_i,
     output logic                     word_ready_o,
     input  logic                     abort_i,
+    input  logic                     stop_i,
     input  logic                     hold_i,
     input  logic                     gap_restart_i,
     input  logic                     gap_restart_rx_i,
@@ -161,12 +162,12 @@ module ep_mnch_enc
   assign gap_expired_o = (gap_left_o == '0);
 
   // start decision, one cycle ahead of the pins
-  assign start = pending && !sending_q && reached && gap_expired_o && !hold_i;
+  assign start = pending && !sending_q && reached && gap_expired_o && !hold_i && !stop_i;
 
   // word sequencing
   assign word_end = (word_clock_q == LastWordClock);
   assign half_end = (word_clock_q[HalfClockW-1:0] == '1);
-  assign trip = sending_q && (active_clocks_q == failsafe_last_q);
+  assign trip = sending_q && (active_clocks_q == failsafe_last_q) && !stop_i;
   assign bypass = sending_q && word_end && accept && !word_first_i && !inhibit_q;
   assign chain = sending_q && word_end && !trip && ((buffer_valid_q && !buffer_first_q) || bypass);
   assign next_word = buffer_valid_q ? buffer_word_q : word_i;
@@ -199,6 +200,11 @@ module ep_mnch_enc
           halves_d = halves_q << 1;
         end
       end
+    end
+
+    // a stop cuts the transmission at the next edge
+    if (stop_i) begin
+      sending_d = 1'b0;
     end
   end
 
@@ -240,8 +246,8 @@ module ep_mnch_enc
       buffer_word_d  = word_i;
     end
 
-    // fail-safe trip drops every word until the next first word
-    if (trip) begin
+    // a fail-safe trip or a stop drops every word until the next first word
+    if (trip || stop_i) begin
       buffer_valid_d = 1'b0;
       inhibit_d = 1'b1;
     end
@@ -291,7 +297,7 @@ module ep_mnch_enc
       failsafe_last_q <= failsafe_last_d;
       since_q <= since_d;
       started_q <= start;
-      end_q <= sending_q && word_end && !trip && !chain;
+      end_q <= sending_q && word_end && !trip && !chain && !stop_i;
       trip_q <= trip;
     end
   end
@@ -340,6 +346,7 @@ module ep_mnch_enc
   logic run_level_q;
   logic run_active_q;
   logic tripped_q;
+  logic cut_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,9 +354,11 @@ module ep_mnch_enc
       run_level_q <= 1'b0;
       run_active_q <= 1'b0;
       tripped_q <= 1'b0;
+      cut_q <= 1'b0;
     end else begin
-      run_level_q  <= tx_p_o;
+      run_level_q <= tx_p_o;
       run_active_q <= !tx_inh_o;
+      cut_q <= stop_i && sending_q;
       if ((tx_p_o != run_level_q) || (!tx_inh_o != run_active_q)) begin
         run_clocks_q <= 8'd1;
       end else if (run_clocks_q != '1) begin
@@ -368,9 +377,10 @@ module ep_mnch_enc
       HalfBitRun_A,
       !tx_inh_o && run_active_q && (tx_p_o != run_level_q) |-> (run_clocks_q[HalfClockW-1:0] == '0) && (run_clocks_q != '0) && (run_clocks_q <= 8'(4 * HalfBitClks)),
       clk_i, pins_checked)
-  `EP_ASSERT(LastHalfBit_A,
-             tx_inh_o && run_active_q && !failsafe_trip_o |-> run_clocks_q == 8'(HalfBitClks),
-             clk_i, pins_checked)
+  `EP_ASSERT(
+      LastHalfBit_A,
+      tx_inh_o && run_active_q && !failsafe_trip_o && !cut_q |-> run_clocks_q == 8'(HalfBitClks),
+      clk_i, pins_checked)
   `EP_ASSERT(OneTripPerTransmission_A, failsafe_trip_o |-> !tripped_q, clk_i, checked)
 
   `EP_ASSERT(WordStable_A, word_valid_i && !word_ready_o && !abort_i |=> word_valid_i && $stable
@@ -380,6 +390,7 @@ module ep_mnch_enc
   `EP_ASSERT(IdleWhenInhibited_A, tx_inh_o |-> !tx_p_o && !tx_n_o, clk_i, out_checked)
   `EP_ASSERT(DrivenWhenActive_A, !tx_inh_o |-> tx_p_o != tx_n_o, clk_i, out_checked)
   `EP_ASSERT(PinsFollowState_A, tx_inh_o == !sending_q, clk_i, pins_checked)
+  `EP_ASSERT(StopIdles_A, stop_i |=> tx_inh_o && !started_o, clk_i, pins_checked)
   `EP_ASSERT(StartFromIdle_A, started_o |-> $past(tx_inh_o) && !tx_inh_o, clk_i, pins_checked)
   `EP_ASSERT(EndToIdle_A, end_o |-> $past(!tx_inh_o) && tx_inh_o, clk_i, pins_checked)
   `EP_ASSERT(TripToIdle_A, failsafe_trip_o |-> $past(!tx_inh_o) && tx_inh_o, clk_i, pins_checked)
@@ -388,8 +399,8 @@ module ep_mnch_enc
   `EP_ASSERT(InhibitEmpty_A, inhibit_q |-> !buffer_valid_q, clk_i, checked)
   `EP_ASSERT(NoLateWord_A, accept && !word_first_i && !inhibit_q |-> sending_q, clk_i, checked)
   `EP_ASSERT(GapExpiredLeft_A, gap_expired_o == (gap_left_o == '0), clk_i, checked)
-  `EP_ASSERT_KNOWN(ControlKnown_A, {word_valid_i, abort_i, hold_i, gap_restart_i, gap_restart_rx_i
-                   }, clk_i, checked)
+  `EP_ASSERT_KNOWN(ControlKnown_A, {word_valid_i, abort_i, stop_i, hold_i, gap_restart_i,
+                                    gap_restart_rx_i}, clk_i, checked)
   `EP_ASSERT_KNOWN(WordKnown_A, word_valid_i ? {word_first_i, word_i} : '0, clk_i, checked)
   `EP_ASSERT_KNOWN(OutputsKnown_A, {word_ready_o, started_o, mid_parity_o, end_o, failsafe_trip_o,
                                     gap_left_o}, clk_i, checked)
@@ -403,6 +414,7 @@ module ep_mnch_enc
   `EP_COVER(HeldStart_C, pending && !sending_q && reached && gap_expired_o && hold_i, clk_i,
             checked)
   `EP_COVER(FailsafeTrip_C, trip, clk_i, checked)
+  `EP_COVER(StopCut_C, stop_i && sending_q, clk_i, checked)
 `endif
 
 endmodule
