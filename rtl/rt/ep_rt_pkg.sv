@@ -123,6 +123,14 @@ package ep_rt_pkg;
     logic        irq;
   } rt_cmd_t;
 
+  // command unit table look-up
+  typedef enum logic [1:0] {
+    CMD_IDLE  = 2'd0,
+    CMD_TABLE = 2'd1,
+    CMD_DESC  = 2'd2,
+    CMD_WAIT  = 2'd3
+  } rt_cmd_state_e;
+
   // message engine phases
   typedef enum logic [2:0] {
     MSG_IDLE       = 3'd0,
