@@ -24,11 +24,11 @@ sched/ep_sched_span.sv
 sched/ep_sched_walk.sv
 sched/ep_sched_aper.sv
 sched/ep_sched.sv
-host/ep_host_first.sv
-host/ep_host_axi.sv
+common/host/ep_host_first.sv
+common/host/ep_host_axi.sv
 host/ep_host_regs.sv
 host/ep_host_ramport.sv
-host/ep_host_arb.sv
+common/host/ep_host_arb.sv
 host/ep_host_pingpong.sv
 host/ep_host_end.sv
 host/ep_host_log.sv

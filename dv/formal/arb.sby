@@ -21,8 +21,8 @@ ep_formal_power.sv
 ../../rtl/pkg/ep_pkg.sv
 ../../rtl/common/pkg/ep_assert.svh
 ../../rtl/common/lib/ep_sram_2048x64.sv
-../../rtl/host/ep_host_first.sv
-../../rtl/host/ep_host_arb.sv
+../../rtl/common/host/ep_host_first.sv
+../../rtl/common/host/ep_host_arb.sv
 ep_macro_formal.sv
 ep_arb_observer.sv
 ep_arb_formal.sv

@@ -25,7 +25,7 @@ ep_formal_power.sv
 ../../rtl/common/pkg/ep_common_pkg.sv
 ../../rtl/pkg/ep_pkg.sv
 ../../rtl/common/pkg/ep_assert.svh
-../../rtl/host/ep_host_first.sv
+../../rtl/common/host/ep_host_first.sv
 ../../rtl/host/ep_host_log.sv
 ep_log_observer.sv
 ep_log_event_observer.sv
