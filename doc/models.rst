@@ -7,7 +7,8 @@ retry engine, the sequencer and the two buses, and the pipeline that captures
 descriptors, accepts messages, commits configuration rows, flips ping-pong
 buffers and updates the bus-health table. Both are kept at the smallest sizes
 at which these requests collide. They are written from the architecture and
-the interface specification, not from the RTL.
+the interface specification, not from the RTL. A third model, at the end of
+this manual, checks the ownership of the remote terminal's ping-pong buffers.
 
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it. The target fails when a property fails, a
@@ -232,3 +233,107 @@ in flight, its end report has been taken and the health table is not busy,
 which does not cover a health event the retry engine still holds. The
 interface specification does not say that the result row of an end is
 written before the next message is accepted.
+
+Remote terminal buffer ownership
+--------------------------------
+
+``dv/model/rt_buffers.m`` checks the ownership of one subaddress's two
+ping-pong buffers between the host and the remote terminal's bus side, as
+the interface specification of the remote terminal states it in "Subaddress
+buffers". It holds the buffer manager's current buffer, ``fresh`` flag,
+swap-applied toggle and lock in flops, the state row that mirrors them, the
+configuration row with its swap toggle, and the data words of both buffers.
+Each rule is one event, and the commit pipeline is kept as the RTL has it. A
+decided end waits in its own stage until it reaches the flops, every change
+of the flops leaves the state row stale until a separate row write copies
+them, and a ``LOCK`` write is applied only when no decided end waits and is
+answered only when the state row is written.
+
+The message engine starts a message, writes or reads its data words, and
+ends it valid or in error (a data error, a superseding command and reset
+remote terminal end it alike). A new start may come while the last end has
+not reached the flops, and it waits. An end found before ``start_done`` is
+held by the message engine until ``start_done`` arrives, so the buffer
+manager only sees ends of open messages. A start, end or lock request that
+reaches the buffer manager in a stage that does not expect it is an error.
+On the receive side the host locks, reads ``current`` from the state row,
+reads both words of that buffer and unlocks. On the transmit side it fills
+the idle buffer once the state row shows its last swap applied, then inverts
+``swap_toggle``. In both it may rewrite the configuration row at any time,
+keeping the toggle it last set.
+
+================================ =========================================
+Size                             Value
+================================ =========================================
+subaddresses                     1, receive and transmit in one run each
+buffers                          2 of 2 words
+messages or fills                4
+================================ =========================================
+
+================================= =========================================
+Property                          Check
+================================= =========================================
+no torn buffer is made current    a receive buffer becomes current only
+                                  with every word of one valid message
+no torn buffer is read            the host's two reads under the lock see
+                                  one complete message
+current receive buffer unwritten  no data word goes to the current buffer
+                                  or to the buffer the host is reading
+transmit buffer stable            every word of a message comes from one
+                                  fill, and the host never writes the
+                                  buffer being sent
+newest message kept               until a later message writes a word, the
+                                  last valid message is current, or is in
+                                  the other buffer with ``fresh`` set
+unlocked state row is up to date  an idle unlocked subaddress shows the
+                                  newest message as current in its row
+no lost or unexpected request     every start, end and lock request comes
+                                  in a stage that expects it
+every request can complete        from every state, a state with no
+                                  message, lock request or row write
+                                  pending can be reached
+================================= =========================================
+
+Cover points show an end held until ``start_done``, a start waiting for a
+decided end, an unlock during a message, an unlock applied at a failed end,
+a swap toggle written during a message and a descriptor rewritten during a
+message.
+
+The model leaves out single and circular modes, which have no ownership
+rule, more subaddresses and the unlock of several at once, word counts
+above two, the counts and tag of the state row, the RAM arbiter (a write
+may wait any number of events), the post-reset pass and ``rst_ni``, and the
+mode of the configuration row (a rewrite only changes a version that the
+message takes at its start).
+
+The model runs in under a second with about 50,000 states and finds no
+error, with every cover reached. Writing it forced one rule that the
+specification lacked: an unlock that meets a receive message in progress
+must wait for its end. Each rejected alternative below is a constant that
+``make model`` sets once to confirm that it still fails, and each is written
+as a test.
+
+Unlock flips during a message (``UNLOCK_FLIP_IN_MESSAGE``)
+   Receive ping-pong with buffer 0 current. The host locks, and a valid
+   message fills buffer 1 and sets ``fresh``. The next message is validated
+   and the host unlocks before its first data word. Buffer 0 must stay
+   current until that message ends. A flip at the unlock makes buffer 1
+   current while the message writes it, so a host that locks again can read
+   the new first word with the old second word.
+
+Lock answered before the state row (``LOCK_DONE_BEFORE_MIRROR``)
+   Receive ping-pong, unlocked. A valid message ends and the host writes
+   ``LOCK`` in the cycles between the flip and its state row write. The
+   response must wait for the row. Answered at once, the host reads the old
+   ``current`` and reads that buffer while the next message writes it.
+
+Flip without the fresh flag (``FLIP_WITHOUT_FRESH``)
+   Receive ping-pong. A message writes its first data word and fails. The
+   host locks and unlocks. The failed buffer must never become current. An
+   unlock that flips without checking ``fresh`` makes it current.
+
+Swap at the toggle write (``SWAP_ON_TOGGLE_WRITE``)
+   Transmit ping-pong. A transmit message is in progress when the host fills
+   the idle buffer and inverts ``swap_toggle``. The swap must wait for the
+   next transmit command. Applied at the write, the state row shows the swap
+   applied, and the host refills the buffer the message is still sending.

@@ -407,8 +407,19 @@ subaddress is locked its current buffer does not change. At an unlock, when
 A message that failed after writing part of the other buffer has cleared
 ``fresh``, so its words never become current.
 
+An unlock that meets a receive message to the subaddress in progress does
+not flip at once, because the message writes the other buffer. The flip is
+decided at the message end instead. A valid end makes the written buffer
+current, and an end in error makes the other buffer current only when
+``fresh`` is still set, which is the case when the message wrote no data
+word. A message is in progress from 16 clocks after the end of its command
+word to its end. An unlock in the first 16 clocks may also flip at once.
+
 A write to ``LOCK`` is answered only when every commit already decided for a
-subaddress whose lock it changes has reached the flops and the state row.
+subaddress whose lock it changes, and every flip of its own unlocks, has
+reached the flops and the state row. A host that reads ``current`` from the
+state row after the response therefore reads the buffer that stays current
+while the lock holds.
 An unlock and a valid end of the same subaddress in the same cycle act as
 the end followed by the unlock. A lock and a valid end in the same cycle act
 as the end followed by the lock.
@@ -612,6 +623,8 @@ bit, and a command                             response uses the new value; befo
 ``LOCK`` write and a commit of that            the commit is applied first, then the lock;
 subaddress                                     the write response waits for both
 unlock and a valid end in one cycle            the end, then the unlock
+unlock and a receive message of that           the flip is decided at the message end
+subaddress in progress
 ``swap_toggle`` write and a transmit command   as a configuration row write
 commands for this RT on both buses in one      bus A's command is superseded by bus B's
 cycle

@@ -24,7 +24,7 @@ summary() {
 }
 
 # each model must finish with no error and every cover hit
-for model in msg_retry pipeline; do
+for model in msg_retry pipeline rt_buffers; do
   status=0
   run "$model" "$here/$model.m" || status=$?
   if [ "$status" -eq 0 ] && grep -q "No error found" "$build/$model.log"; then
@@ -65,6 +65,10 @@ pipeline END_TAKEN_BEFORE_RESULT_ROW the block uses a buffer the host may use
 pipeline READY_WITHOUT_HEALTH_HANDOVER acceptance before the last health event was applied
 pipeline STAGING_DURING_COMMIT commit wrote other words than were committed
 pipeline SNAPSHOT_DURING_UPDATE torn snapshot
+rt_buffers LOCK_DONE_BEFORE_MIRROR a buffer was written while the host reads it
+rt_buffers UNLOCK_FLIP_IN_MESSAGE the current receive buffer was written
+rt_buffers FLIP_WITHOUT_FRESH a torn receive buffer was made current
+rt_buffers SWAP_ON_TOGGLE_WRITE the host wrote the buffer being sent
 VARIANTS
 
 if [ "$failures" -ne 0 ]; then
