@@ -59,3 +59,18 @@ GATE_SIM_ARGS = -DFUNCTIONAL -nospecify $(GATE_MODELS)
 GATE_TOP_ARGS := --threads 2
 # four-state from X, no random start
 GATE_RESET_CMD = poppy sim -F dv/tb/tb_gate.f --top tb_gate_reset --timescale 1ns/1ps $(GATE_SIM_ARGS)
+
+# remote terminal: elaboration checks and synthesis of ep_rt, as for ep_bc
+RT_ELAB_CMD = gatesyn lint --top ep_rt --rules chip --no-latches --check-all \
+  --ours syn/sram_macro_stub.v --empty-blackboxes \
+  -I rtl/common/pkg -F rtl/ep_rt.f
+
+RT_SYNTH_DIR := build/rt-host/synth
+RT_SYNTH_CMD = gatesyn --top ep_rt \
+  --lib $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  --lib $(IHP_SRAM)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib \
+  --lef $(IHP_STDCELL)/lef/sg13g2_tech.lef --lef $(IHP_STDCELL)/lef/sg13g2_stdcell.lef \
+  --lef $(IHP_SRAM)/lef/$(SRAM_MACRO).lef \
+  --sdc syn/ep_rt.sdc --same-polarity --threads $(NPROC) \
+  --blackbox $(SRAM_MACRO) -I rtl/common/pkg -o $(RT_SYNTH_DIR)/ep_rt.v --stat $(RT_SYNTH_DIR)/cells.txt \
+  syn/sram_macro_stub.v -F rtl/ep_rt.f
