@@ -1,0 +1,19 @@
+# 64 MHz system clock
+set clock_period 15.625
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 0.25 [get_clocks clk]
+
+# inputs other than the clock, and every output, have separate maximum and minimum delays
+set input_ports [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay -max [expr {0.30 * $clock_period}] -clock clk $input_ports
+set_input_delay -min 0.50 -clock clk $input_ports
+set_output_delay -max [expr {0.30 * $clock_period}] -clock clk [all_outputs]
+set_output_delay -min 0.00 -clock clk [all_outputs]
+
+# rx pins, the address straps and the raw reset are asynchronous and enter through two-flop synchronizers
+set_false_path -from [get_ports {rx_p_i* rx_n_i*}]
+set_false_path -from [get_ports {rt_addr_i* rt_addr_par_i}]
+set_false_path -from [get_ports rst_ni]
+
+set_driving_cell -lib_cell sg13g2_buf_2 $input_ports
+set_load 0.02 [all_outputs]
