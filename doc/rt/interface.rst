@@ -520,8 +520,8 @@ Counter             Outcomes
 =================== =====================================================
 
 ``FAILSAFE`` and ``DISABLED`` ends count in none. Writing 1 to
-``COMMAND`` bit 0 clears all four, and an end counted in the same cycle
-counts after the clear.
+``COMMAND`` bit 0 clears all four and ``LOG_OVERFLOW``, and an end counted or
+an entry dropped in the same cycle counts after the clear.
 
 ``IRQ_STATUS`` holds four sticky causes: ``LOG`` (an entry written from a
 descriptor with ``irq`` set), ``OVERFLOW`` (an entry dropped), ``FAILSAFE``
@@ -581,8 +581,11 @@ Address      Name                  Access Reset       Contents
 Register accesses are 32 bits wide; byte strobes other than all four ones
 get SLVERR on a register write. Reserved bits read 0. A write outside a
 register's range (``RESP_DELAY``, ``RTRT_TIMEOUT``, ``LOG_SIZE``, an index
-beyond the ring) gets SLVERR and changes nothing. Writes to read-only
-registers get SLVERR.
+beyond the ring) gets SLVERR and changes nothing. The range is checked on
+the whole 32-bit value, so a set reserved bit puts such a write out of range.
+Other writes ignore reserved bits. Writes to read-only registers, and reads
+and writes of offsets the table does not list, get SLVERR. A read of
+``COMMAND`` returns 0.
 
 Register changes apply from the next command. ``RESP_DELAY`` and
 ``RTRT_TIMEOUT`` are taken when a command is validated.
