@@ -16,11 +16,13 @@ test-dec:
 	  $(DEC_SEED) $(DEC_FILELIST)
 
 # these runs draw their stimulus from a fixed seed; the jitter target also
-# fails on a pattern listed as a known failure, since its figure is the target
+# fails on a pattern listed as a known failure, since its figure is the target,
+# and sorts each pattern's word errors by what became of the words
 jitter:
 	@status=0; log=$(DEC_BUILD)/jitter/sim.log; \
 	DEC_JITTER_WORDS=10000 $(DEC_RUN) $(DEC_BUILD)/jitter tb_dec test_dec_jitter 1 $(DEC_FILELIST) || status=$$?; \
 	grep "^decoder jitter:" $$log || { echo "decoder jitter: no result"; status=1; }; \
+	grep "^decoder jitter word errors:" $$log; \
 	if [ "$$(grep -c '^decoder jitter:' $$log)" != "$$(grep -o '<testcase' $(DEC_BUILD)/jitter/results.xml | wc -l)" ]; then \
 	  echo "decoder jitter: a pattern gave no result"; status=1; fi; \
 	if grep "^decoder jitter:" $$log | grep -qv " 0 word errors, 0 tag errors, 0 timing errors$$"; then \

@@ -1,6 +1,7 @@
 """Decoder testbench: drives pin changes on timers and checks the decoder's
 outputs against the reference decoder."""
 
+from collections import Counter
 from dataclasses import dataclass, field
 
 import cocotb
@@ -22,6 +23,8 @@ class Report:
     tag_errors: int = 0
     other_errors: int = 0
     messages: list = field(default_factory=list)
+    # each word error by what became of the word
+    outcomes: Counter = field(default_factory=Counter)
 
     def add(self, kind, text):
         setattr(self, kind, getattr(self, kind) + 1)
@@ -70,10 +73,10 @@ class DecoderBench:
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
 
-    def line(self, lead_clocks=200):
+    def line(self, lead_clocks=200, rate=1.0):
         """A new line starting a little after the current time."""
         now = round(get_sim_time(unit="ps"))
-        return Line(now + round(lead_clocks * CLOCK_PS))
+        return Line(now + round(lead_clocks * CLOCK_PS), rate)
 
     # monitors wake only on output changes
     async def _pulses(self, signal, store, sample):
@@ -170,6 +173,7 @@ class DecoderBench:
         for index, seen_index in pairs:
             expected = reference.words[index]
             if seen_index is None:
+                report.outcomes["missing"] += 1
                 report.add("word_errors", f"missing word, tag {expected.tag:#x}: {expected}")
                 continue
             seen = self.words[seen_index]
@@ -185,12 +189,31 @@ class DecoderBench:
             if seen["contiguous"] != expected.contiguous:
                 wrong.append(f"contiguous {seen['contiguous']} for {expected.contiguous}")
             if wrong:
+                report.outcomes[self._outcome(seen, expected)] += 1
                 report.add("word_errors", f"word at tag {expected.tag:#x}: " + ", ".join(wrong))
             if abs(seen["tag"] - expected.tag) > tag_tolerance:
                 report.add("tag_errors",
                            f"word tag {seen['tag'] - expected.tag:+d} clocks from S {expected.tag:#x}")
         for seen_index in extra:
+            report.outcomes[self._outcome(self.words[seen_index])] += 1
             report.add("word_errors", f"extra word: {self.words[seen_index]}")
+
+    @staticmethod
+    def _outcome(seen, expected=None):
+        """What a wrong word became: flagged (its flags), valid with an
+        unflagged error or wrong content, or right but with the wrong
+        contiguity."""
+        flags = [flag for flag in ("manchester", "parity", "bit_count") if seen[flag]]
+        if expected is None:
+            return "extra word, " + (" and ".join(flags) + " flag" if flags else "valid")
+        if flags:
+            return " and ".join(flags) + " flag"
+        if any(getattr(expected, flag) == 1 for flag in ("manchester", "parity", "bit_count")):
+            return "valid, error not flagged"
+        if seen["command"] != expected.command or (expected.data is not None and seen["data"] != expected.data):
+            return "valid with wrong data" + ("" if seen["contiguous"] == expected.contiguous else
+                                              ", contiguous flag wrong")
+        return "contiguous flag wrong" if seen["contiguous"] else "marked not contiguous"
 
     def _check_syncs(self, reference, report):
         pairs, extra = self._match([w.tag for w in reference.words], self.syncs,
@@ -314,6 +337,10 @@ class DecoderBench:
                                   ("end", ends - base_ends, self.ends)):
             if count != len(seen):
                 report.add("other_errors", f"{count} {name} pulses, {len(seen)} seen as separate pulses")
+
+
+def outcome_text(report):
+    return ", ".join(f"{count} {kind}" for kind, count in sorted(report.outcomes.items())) or "none"
 
 
 def log_report(dut, name, report):

@@ -74,11 +74,13 @@ def manchester_fits(word, bit):
 class Line:
     """Accumulates transitions of one receive line, in picoseconds."""
 
-    def __init__(self, start_ps):
+    def __init__(self, start_ps, rate=1.0):
         self.now = start_ps
         self.level = IDLE
         self.transitions = []
         self.blank_windows = []
+        # a sender off the nominal bit rate by a factor
+        self.half_bit_ps = HALF_BIT * CLOCK_PS / rate
 
     def _set(self, time_ps, level):
         if level != self.level:
@@ -90,14 +92,17 @@ class Line:
         self.now += round(clocks * CLOCK_PS)
 
     def response(self, words):
-        """Sends words back to back and returns the nominal time of each
-        word's mid-sync crossing."""
+        """Sends words back to back and returns the time of each word's
+        mid-sync crossing."""
+        start_ps = self.now
+        halves = 0
         mid_syncs = []
         for word in words:
-            mid_syncs.append(self.now + SYNC_HALF_BITS * HALF_BIT * CLOCK_PS)
+            mid_syncs.append(start_ps + round((halves + SYNC_HALF_BITS) * self.half_bit_ps))
             for level in word.half_bits():
-                self._set(self.now, level)
-                self.now += HALF_BIT * CLOCK_PS
+                self._set(start_ps + round(halves * self.half_bit_ps), level)
+                halves += 1
+        self.now = start_ps + round(halves * self.half_bit_ps)
         self._set(self.now, IDLE)
         return mid_syncs
 

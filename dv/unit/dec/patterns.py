@@ -33,9 +33,17 @@ PLAIN_CASES = [
 # patterns that move onsets and ends as well as the zero crossings
 MOVING_ENDS = ("random_sign_all", "uniform")
 
-# test name, pattern, slow crossings
-CASES = ([(name, pattern, False) for name, pattern in PLAIN_CASES]
-         + [(f"slow_{name}", pattern, True) for name, pattern in PLAIN_CASES])
+# sender bit rates off nominal by the 0.1 % stability of a transmitter
+RATES = (("sender_fast", 1.001), ("sender_slow", 0.999))
+
+# a sender off nominal sends messages of this many contiguous words
+RATE_MESSAGE_WORDS = 32
+
+# test name, pattern, slow crossings, sender bit rate
+CASES = ([(name, pattern, False, 1.0) for name, pattern in PLAIN_CASES]
+         + [(f"slow_{name}", pattern, True, 1.0) for name, pattern in PLAIN_CASES]
+         + [(f"{prefix}_{name}", pattern, False, rate) for prefix, rate in RATES
+            for name, pattern in PLAIN_CASES])
 
 
 def slow_widths(jitter_ps):
@@ -138,12 +146,12 @@ def gap(rng, floor):
     return rng.uniform(150, 600)
 
 
-def traffic(line, rng, words, floor):
-    """Responses of 1 to 33 contiguous words, most of them a status word and
-    data words, the rest words of either sync type."""
+def traffic(line, rng, words, floor, length=None):
+    """Responses of 1 to 33 contiguous words, or of the given length, most of
+    them a status word and data words, the rest words of either sync type."""
     sent = 0
     while sent < words:
-        count = min(rng.randint(1, 33), words - sent)
+        count = min(length or rng.randint(1, 33), words - sent)
         line.idle(gap(rng, floor))
         if rng.random() < 0.25:
             line.response([random_word(rng) for _ in range(count)])
@@ -153,13 +161,13 @@ def traffic(line, rng, words, floor):
     line.idle(400)
 
 
-async def run_pattern(bench, rng, pattern, slow, jitter_ps, words):
+async def run_pattern(bench, rng, pattern, slow, rate, jitter_ps, words):
     """Drives one pattern and returns the report against the reference."""
     floor = MIN_GAP
     if pattern in MOVING_ENDS:
         floor += 2 * jitter_ps / CLOCK_PS
-    line = bench.line()
-    traffic(line, rng, words, floor)
+    line = bench.line(rate=rate)
+    traffic(line, rng, words, floor, None if rate == 1.0 else RATE_MESSAGE_WORDS)
     widths = slow_widths(jitter_ps) if slow else None
     moved, driven = displaced(line, rng, pattern, jitter_ps, widths)
     bench.clear()

@@ -1,5 +1,6 @@
-"""Largest peak displacement at which every jitter pattern, plain and with
-slow crossings, still decodes with zero word errors. The target stays
+"""Largest peak displacement at which every jitter pattern, plain, with slow
+crossings and from a sender off the nominal bit rate, still decodes with zero
+word errors. The target stays
 +-120 ns whatever this finds.
 
 The search starts at the target and steps by 10 ns, up while every pattern
@@ -34,9 +35,9 @@ async def jitter_sweep(dut):
         if level_ps in results:
             return results[level_ps]
         passed = True
-        for name, pattern, slow in CASES:
+        for name, pattern, slow, rate in CASES:
             rng = random.Random(f"{cocotb.RANDOM_SEED} {name} {level_ps}")
-            report = await run_pattern(bench, rng, pattern, slow, level_ps, WORDS)
+            report = await run_pattern(bench, rng, pattern, slow, rate, level_ps, WORDS)
             print(f"decoder jitter level: {level_ps / 1000:g} ns {name}: {report.words} words, "
                   f"{report.word_errors} word errors, {report.tag_errors} tag errors, "
                   f"{report.other_errors} timing errors")
