@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: equiv-run.sh WORK_DIR NETLIST STAGES_DIR THREADS BUDGET_S LIBERTY...
+# EQUIV_TOP names the top module, ep_bc unless set
 # proves NETLIST equal to WORK_DIR/in/ref.v with eqcheck; only a proof passes
 set -euo pipefail
 work="$1"
@@ -7,6 +8,7 @@ netlist="$2"
 stages="$3"
 threads="$4"
 budget="$5"
+top="${EQUIV_TOP:-ep_bc}"
 shift 5
 
 fail() {
@@ -41,8 +43,8 @@ cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'ep_bc'
-verilog_design2_top: 'ep_bc'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
 golden_x: free

@@ -74,3 +74,12 @@ RT_SYNTH_CMD = gatesyn --top ep_rt \
   --sdc syn/ep_rt.sdc --same-polarity --threads $(NPROC) \
   --blackbox $(SRAM_MACRO) -I rtl/common/pkg -o $(RT_SYNTH_DIR)/ep_rt.v --stat $(RT_SYNTH_DIR)/cells.txt \
   syn/sram_macro_stub.v -F rtl/ep_rt.f
+
+# one unit as its own top, for an equivalence check of that unit alone; the
+# caller sets UNIT_TOP, UNIT_FILES, UNIT_INCLUDE and UNIT_DIR
+UNIT_LIB := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+UNIT_SYNTH_CMD = gatesyn --top $(UNIT_TOP) --lib $(UNIT_LIB) \
+  --lef $(IHP_STDCELL)/lef/sg13g2_tech.lef --lef $(IHP_STDCELL)/lef/sg13g2_stdcell.lef \
+  --sdc syn/ep_bc.sdc --same-polarity --threads $(NPROC) --stages $(UNIT_DIR)/stages \
+  -I $(UNIT_INCLUDE) -o $(UNIT_DIR)/$(UNIT_TOP).v $(UNIT_FILES)
+UNIT_REF_CMD = gatesyn ref --top $(UNIT_TOP) --lib $(UNIT_LIB) -I $(UNIT_INCLUDE) $(UNIT_FILES)
