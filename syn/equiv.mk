@@ -26,3 +26,28 @@ equiv-routed: $(SYNTH_STAGES)/hints.lec
 	$(EQUIV_REF_CMD) -o $(EQUIV_DIR)/routed/in/ref.v --findings $(EQUIV_DIR)/routed/in/findings.txt \
 	  > $(EQUIV_DIR)/routed/ref.log 2>&1 || { tail -20 $(EQUIV_DIR)/routed/ref.log; exit 1; }
 	$(EQUIV_RUN) $(EQUIV_DIR)/routed $(ROUTED_NETLIST) $(SYNTH_STAGES) $(NPROC) $(EQUIV_BUDGET_S) $(EQUIV_LIBS)
+
+# one unit alone: UNIT_NETLIST, synthesized by synth-unit from any version of
+# the unit's RTL (UNIT_RTL), is proved equal to the unit's RTL in this tree
+UNIT_TOP ?= ep_mnch_dec
+UNIT_RTL ?= rtl
+UNIT_INCLUDE = $(UNIT_RTL)/common/pkg
+UNIT_FILES = $(UNIT_RTL)/common/pkg/ep_common_pkg.sv $(UNIT_RTL)/common/lib/ep_sync_2ff.sv \
+  $(sort $(wildcard $(UNIT_RTL)/common/dec/*.sv))
+UNIT_DIR ?= build/unit/$(UNIT_TOP)
+UNIT_NETLIST ?= $(UNIT_DIR)/$(UNIT_TOP).v
+UNIT_STAGES ?= $(UNIT_DIR)/stages
+
+.PHONY: synth-unit equiv-unit
+
+synth-unit:
+	rm -rf $(UNIT_DIR) && mkdir -p $(UNIT_DIR)
+	$(UNIT_SYNTH_CMD) > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
+
+equiv-unit:
+	@test -s "$(UNIT_NETLIST)" || { echo "FAIL: no unit netlist $(UNIT_NETLIST)"; exit 1; }
+	rm -rf $(EQUIV_DIR)/$(UNIT_TOP) && mkdir -p $(EQUIV_DIR)/$(UNIT_TOP)/in
+	$(UNIT_REF_CMD) -o $(EQUIV_DIR)/$(UNIT_TOP)/in/ref.v --findings $(EQUIV_DIR)/$(UNIT_TOP)/in/findings.txt \
+	  > $(EQUIV_DIR)/$(UNIT_TOP)/ref.log 2>&1 || { tail -20 $(EQUIV_DIR)/$(UNIT_TOP)/ref.log; exit 1; }
+	EQUIV_TOP=$(UNIT_TOP) $(EQUIV_RUN) $(EQUIV_DIR)/$(UNIT_TOP) $(UNIT_NETLIST) $(UNIT_STAGES) $(NPROC) \
+	  $(EQUIV_BUDGET_S) $(UNIT_LIB)
