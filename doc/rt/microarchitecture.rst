@@ -91,3 +91,95 @@ arbiter in ``ep_rt_host``: the command unit (table reads), the buffer
 manager (descriptor, data and state rows) and the host unit's log writer and
 post-reset pass. The arbiter serves one access a cycle and alternates the
 block class with the host when both wait.
+
+Host unit
+---------
+
+``ep_rt_host`` joins the AXI4-Lite slave, the registers, the RAM window, the
+arbiter with the SRAM wrapper, the post-reset pass and the log writer. The
+slave and the arbiter are the bus controller's, shared from
+``rtl/common/host``.
+
+====================== ===========================================================
+Module                 Contents
+====================== ===========================================================
+``ep_host_axi``        AXI4-Lite slave, one operation at a time, a write ahead of a
+                       read, SLVERR outside the register and RAM windows
+``ep_host_arb``        RAM arbiter and ``ep_sram_2048x64``, two-cycle reads
+``ep_host_first``      lowest-index request picker used by the arbiter
+``ep_rt_host_regs``    register file, strap latch, ``ENABLE`` refusal, range checks,
+                       ``LOCK`` handshake, counters, interrupt causes and ``irq_o``
+``ep_rt_host_ramport`` host RAM window, one row access an operation, state-row
+                       writes refused
+``ep_rt_host_init``    post-reset pass
+``ep_rt_host_log``     end queue, counter pulses, log ring indices and row writes
+====================== ===========================================================
+
+An operation from the slave goes to the registers or to the RAM window.
+Register reads and writes finish in the cycle they are presented, except a
+``LOCK`` write, which drives ``lock_valid`` with ``lock_value`` and finishes
+in the cycle ``lock_done`` returns. The host copy of ``LOCK`` is written in
+that cycle. A refused write changes nothing and is answered with SLVERR at
+once.
+
+The arbiter serves the block requesters lowest index first: the post-reset
+pass, the command unit, the buffer manager and the log writer. The host
+window takes turns with that class when both wait, so a host access waits at
+most two cycles for its grant. A grant is combinational from the request,
+and every block requester holds its request and payload until granted.
+
+The post-reset pass starts with the internal reset and writes state row
+``2 * index + 1`` to 0 for the 64 descriptors, one row a grant. ``ENABLE`` is
+refused while it runs, so no command reaches the RAM before it ends. With
+the host taking every other cycle, the pass ends within 128 clocks.
+
+The log writer takes every end that the message engine offers while its
+queue of four has room. The outcome steps one of the four counters in the
+cycle of the hand-over. An end with ``log`` set is queued with its two rows
+already packed. The writer checks the ring, writes row 0, then row 1, and
+advances the write index with the grant of row 1. A ring that is full when
+the head is checked drops the entry, steps ``LOG_OVERFLOW`` and raises the
+``OVERFLOW`` cause. The ``LOG`` cause is raised with the grant of row 1 when
+the end carried ``irq``. A ``LOG_BASE`` or ``LOG_SIZE`` write restarts the
+ring, and a row that was waiting for its grant is written to the new ring.
+
+``irq_o`` is a flop loaded with the OR of ``IRQ_STATUS`` masked by
+``IRQ_MASK``, so it follows a new cause two cycles after the event.
+
+Top level
+---------
+
+``ep_rt`` holds the reset synchronizer, six strap synchronizers
+(``rt_addr_i`` and ``rt_addr_par_i``, parity in bit 5 of ``straps``), an
+encoder and a decoder for each bus, and the four units. Every unit and the
+synchronizers run on the internal reset. The encoders' output flops take
+``rst_ni`` directly, so the transmitters are inhibited while the reset
+synchronizer fills.
+
+The encoders start a word as soon as the engine offers it. Their target is
+``asap``, the frame input is 0, the gap is ``RtGapClks`` and the fail-safe
+time is ``RtFailsafeClks``. The engine places each reply by the time it
+offers the first word and holds the start through ``hold``, stops a
+transmission through ``stop`` and withdraws a pending word through
+``abort``.
+
+The top level checks the following invariants in simulation.
+
+=========================== ==============================================================
+Assertion                   Rule
+=========================== ==============================================================
+``OneTransmitter_A``        the two transmitters are never enabled in the same cycle
+``NotShutDown_A``           a bus never transmits while it is shut down
+``LineQuietAtStart_A``      a transmission never starts while its decoder was receiving a
+                            word in the cycle before
+``NotWhileDisabled_A``      both transmitters are inhibited two cycles after ``ENABLE``
+                            reads 0
+``EndNeedsCommand_A``       every end taken by the host unit belongs to an open command
+``OpenBounded_A``           at most two commands are open, the ending one and its successor
+``EndsInTime_A``            a command is open for less than 2^17 clocks
+``OverlapShort_A``          two commands are open together for less than 256 clocks
+=========================== ==============================================================
+
+A command is open from its ``cmd_valid`` until an end is taken. A command
+with ``sender_of_broadcast`` set takes the place of the broadcast receive
+that it drops, which ends with no end of its own.

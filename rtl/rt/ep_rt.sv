@@ -325,14 +325,15 @@ module ep_rt
   // invariants
 `ifndef SYNTHESIS
   localparam int unsigned OpenWatchW = 17;
+  localparam int unsigned OverlapWatchW = 8;
 
-  logic [  NumBuses-1:0] tx_on;
-  logic [  NumBuses-1:0] tx_on_q;
-  logic [  NumBuses-1:0] tx_starts;
-  logic                  end_taken;
-  logic [           1:0] open_q;
-  logic [OpenWatchW-1:0] open_age_q;
-  logic [OpenWatchW-1:0] overlap_age_q;
+  logic [     NumBuses-1:0] tx_on;
+  logic [     NumBuses-1:0] tx_on_q;
+  logic [     NumBuses-1:0] tx_starts;
+  logic                     end_taken;
+  logic [              1:0] open_q;
+  logic [   OpenWatchW-1:0] open_age_q;
+  logic [OverlapWatchW-1:0] overlap_age_q;
 
   assign tx_on     = ~tx_inh_o;
   assign tx_starts = tx_on & ~tx_on_q;
