@@ -142,6 +142,14 @@ package ep_rt_pkg;
     MSG_SUPERSEDED = 3'd6
   } rt_msg_phase_e;
 
+  // message engine's exchange with the buffer manager
+  typedef enum logic [1:0] {
+    XFER_IDLE   = 2'd0,
+    XFER_START  = 2'd1,
+    XFER_ACTIVE = 2'd2,
+    XFER_END    = 2'd3
+  } rt_xfer_e;
+
   // second command of an RT-RT transfer in which this RT receives
   typedef struct packed {
     logic        bus;
