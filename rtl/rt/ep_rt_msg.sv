@@ -138,6 +138,7 @@ module ep_rt_msg
   // exchange with the buffer manager
   rt_xfer_e xfer_q;
   rt_xfer_e xfer_d;
+  logic xfer_entered_q;
   logic want_start_q;
   logic want_start_d;
   logic end_pending_q;
@@ -654,9 +655,10 @@ module ep_rt_msg
     end
   end
 
-  assign buf_start_valid_o = (xfer_q == XFER_START);
+  // start and end are one-cycle requests, each answered by a done pulse
+  assign buf_start_valid_o = (xfer_q == XFER_START) && xfer_entered_q;
   assign buf_start_o = start_q;
-  assign buf_end_valid_o = (xfer_q == XFER_END);
+  assign buf_end_valid_o = (xfer_q == XFER_END) && xfer_entered_q;
   assign buf_end_commit_o = commit_q;
 
   // end record
@@ -759,6 +761,7 @@ module ep_rt_msg
       late_q <= 1'b0;
       announced_q <= '0;
       xfer_q <= XFER_IDLE;
+      xfer_entered_q <= 1'b0;
       want_start_q <= 1'b0;
       end_pending_q <= 1'b0;
       commit_q <= 1'b0;
@@ -797,6 +800,7 @@ module ep_rt_msg
       late_q <= cmd_valid_i ? 1'b0 : late_d;
       announced_q <= announced_d;
       xfer_q <= xfer_d;
+      xfer_entered_q <= (xfer_d != xfer_q);
       want_start_q <= want_start_d;
       end_pending_q <= end_pending_d;
       commit_q <= commit_d;
@@ -855,12 +859,10 @@ module ep_rt_msg
   `EP_ASSERT(FrozenHasOutcome_A, phase_q == MSG_SUPERSEDED |-> outcome_q != RT_OK)
 
   // handshakes
-  `EP_ASSERT(StartHeld_A, buf_start_valid_o && !buf_start_done_i |=> buf_start_valid_o && $stable
-                          (buf_start_o))
-  `EP_ASSERT(StartDoneWanted_A, buf_start_done_i |-> buf_start_valid_o)
-  `EP_ASSERT(BufEndHeld_A, buf_end_valid_o && !buf_end_done_i |=> buf_end_valid_o && $stable
-                           (buf_end_commit_o))
-  `EP_ASSERT(BufEndDoneWanted_A, buf_end_done_i |-> buf_end_valid_o)
+  `EP_ASSERT(StartPulse_A, buf_start_valid_o |=> !buf_start_valid_o)
+  `EP_ASSERT(StartDoneWanted_A, buf_start_done_i |-> xfer_q == XFER_START)
+  `EP_ASSERT(BufEndPulse_A, buf_end_valid_o |=> !buf_end_valid_o)
+  `EP_ASSERT(BufEndDoneWanted_A, buf_end_done_i |-> xfer_q == XFER_END)
   `EP_ASSERT(RxAfterStart_A, buf_rx_valid_o |-> xfer_q == XFER_ACTIVE)
   `EP_ASSERT(RxHoldFree_A, rx_take && stores_q && !msg_q.mode |-> !rx_hold_q || rx_pass)
   `EP_ASSERT(TxReadyWithValid_A, buf_tx_ready_o |-> buf_tx_valid_i)
