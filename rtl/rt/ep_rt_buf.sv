@@ -466,10 +466,10 @@ module ep_rt_buf
   assign flip = write && (write_current != current);
 
   `EP_ASSERT(StartWhenFree_A, start_accept |-> !pending_q && ((state_q == BUF_IDLE) || ending))
-  `EP_ASSERT(StartHeld_A, start_valid_i && !start_done_o |=> start_valid_i && $stable(start_i))
+  `EP_ASSERT(StartHeld_A, start_valid_i && starting_q |-> $stable(start_i))
   `EP_ASSERT(EndWhenOpen_A, end_valid_i |-> (state_q == BUF_OPEN) || ending)
-  `EP_ASSERT(EndHeld_A, end_valid_i && !end_done_o |=> end_valid_i && $stable(end_commit_i))
-  `EP_ASSERT(LockHeld_A, lock_valid_i && !lock_done_o |=> lock_valid_i && $stable(lock_value_i))
+  `EP_ASSERT(EndHeld_A, end_valid_i && ending |-> $stable(end_commit_i))
+  `EP_ASSERT(LockHeld_A, lock_valid_i && (lock_pending_q || lock_wait_q) |-> $stable(lock_value_i))
   `EP_ASSERT(RxWhenOpen_A, rx_valid_i |-> (state_q == BUF_OPEN) && !start_q.transmit)
   `EP_ASSERT(RvalidOwned_A, ram_rsp_i.rvalid |-> (owner_q[RamReadLatency-1] != OWNER_NONE))
   `EP_ASSERT(GrantRequested_A, ram_rsp_i.gnt |-> ram_req_o.req)
