@@ -92,6 +92,90 @@ manager (descriptor, data and state rows) and the host unit's log writer and
 post-reset pass. The arbiter serves one access a cycle and alternates the
 block class with the host when both wait.
 
+Buffer manager
+--------------
+
+``ep_rt_buf`` serves one message at a time. Its control sequence reads the
+descriptor, resolves the buffer and answers ``start_done``, hands the data
+words to the data mover, and applies the end to the state flops. The flops
+and the state-row writer sit in ``ep_rt_buf_state``, the data mover in
+``ep_rt_buf_data``.
+
+==================== ===========================================================
+Module               Contents
+==================== ===========================================================
+``ep_rt_buf``        control sequence, ``LOCK`` handshake, RAM port of the unit
+``ep_rt_buf_state``  current, fresh, swap-applied and ring-pointer flops of the
+                     64 descriptors, the 30 lock bits, dirty bits and the
+                     lane-0 state-row writer
+``ep_rt_buf_data``   data word addresses, receive writes, transmit read-ahead
+==================== ===========================================================
+
+A start reads the configuration row and then the state row of descriptor
+``{transmit, subaddress}``. The state row gives ``message_count`` and
+``wrap_count``, which live only in the RAM. One cycle after the second row
+arrives, the sequence applies a pending transmit swap to the flops, picks the
+buffer (the current one for transmit, the other one for receive) and pulses
+``start_done`` with the address of word 0, a few cycles after the start is
+taken when the RAM is free. A start that arrives while the last
+end is still being applied waits for it. ``start_valid`` and ``end_valid``
+are taken either as one-cycle pulses or held until their done pulse.
+
+Data word ``k`` is at ``fixed | ((offset + k) & mask)``. Single and
+ping-pong modes use a full mask with ``offset`` set to the buffer, so the
+address wraps at the end of the RAM. Circular mode uses the ring mask, the
+ring base as ``fixed`` and the ring pointer as ``offset``. A receive word is
+written as one 16-bit lane of its row (lane ``address % 4``). A transmit word
+is read as soon as the previous one is taken, so word 0 is valid a few cycles
+after ``start_done`` and every later word within a few cycles of its
+predecessor. The data mover holds one write or one read at a time.
+
+An end waits until the last receive write has been granted and then updates
+the flops in one cycle. A ping-pong receive end sets ``fresh`` when it
+commits while the subaddress is locked, and flips the buffers when it
+commits unlocked or when it fails unlocked with ``fresh`` still set (an
+unlock that met the message). A circular end that commits advances the
+pointer. A committing end then writes the whole state row, with
+``message_count`` and ``wrap_count`` from the row read at the start and the
+tag of the command, and ``end_done`` follows its grant. An end that does not
+commit answers ``end_done`` at once.
+
+Every flop change sets the descriptor's dirty bit. The row writer takes the
+lowest dirty descriptor and writes lane 0 of its state row (pointer, current,
+fresh, swap-applied) from the flops as they are at the grant, so a row is
+never written stale. The fresh clear of the first receive word, a transmit
+swap and every unlock flip reach the RAM this way.
+
+A ``LOCK`` request is taken into a register and applied in the first cycle
+in which no end waits to reach the flops. It sets the 30 lock bits and flips
+every subaddress that it unlocks with ``fresh`` set, except the subaddress of
+an open message, whose flip is left to its end. A message is open from the
+acceptance of its start to its end. ``lock_done`` is given once no
+subaddress whose lock changed has a dirty state row.
+
+The unit's RAM requests go out in fixed priority: the data mover, the
+control sequence, then the row writer. Read data is returned to the data
+mover or the control sequence by a record of the owner of each read in
+flight.
+
+The unit checks these rules in simulation.
+
+======================== ============================================================
+Assertion                Rule
+======================== ============================================================
+``CurrentNotWritten_A``  a ping-pong receive word never goes to the current buffer
+``CurrentWhole_A``       a receive buffer becomes current only at an end that commits
+                         or that wrote no word
+``TxBufferStable_A``     the transmit buffer never changes while a message is open
+``LockedStays_A``        a locked subaddress keeps its current buffer at an end
+``OpenNotFlipped_A``     a lock write never flips the open descriptor
+``StartWhenFree_A``      a start is taken only when no other start waits
+``EndWhenOpen_A``        an end comes only after ``start_done``
+``RxOneWrite_A``         a receive word never finds the previous write pending
+``TxStable_A``           a transmit word stays valid and unchanged until taken
+``ReadReturns_A``        every read return belongs to a read in flight
+======================== ============================================================
+
 Host unit
 ---------
 
