@@ -53,7 +53,7 @@ module ep_rt_msg
     output logic                         sync_o
 );
 
-  localparam int unsigned TimerW = 16;
+  localparam int unsigned TimerW = 17;
   localparam int unsigned SinceW = 2;
 
   // the timer fires in the cycle before the pins, so the reply's sync starts
@@ -71,6 +71,9 @@ module ep_rt_msg
 
   // started this many cycles after the timer or later, R - P exceeds RESP_DELAY + 1
   localparam logic [SinceW-1:0] LateSince = SinceW'(3);
+
+  // a reply that a shut-down bus does not send ends as if it had been sent
+  localparam int unsigned WordShift = $clog2(WordClks / 5);
 
   logic [2:0] supersede_count;
   assign supersede_count = 3'(supersede_i[0]) + 3'(supersede_i[1]);
@@ -132,6 +135,8 @@ module ep_rt_msg
   logic [SinceW-1:0] since_d;
   logic late_q;
   logic late_d;
+  logic shadow_q;
+  logic shadow_d;
   logic [2:0] announced_q;
   logic [2:0] announced_d;
 
@@ -202,6 +207,7 @@ module ep_rt_msg
   logic take_data;
   logic [15:0] data_word;
   logic rx_pass;
+  logic [TimerW-1:0] shadow_clocks;
   rt_msg_phase_e phase_next;
   logic timer_arm_next;
   logic [TimerW-1:0] timer_base_next;
@@ -283,6 +289,12 @@ module ep_rt_msg
 
   assign release_now = (phase_q == MSG_REPLY_WAIT) && (timer_fire || released_q);
 
+  // status and data words of the reply, 1280 clocks each
+  always_comb begin
+    shadow_clocks = TimerW'(tx_left_q) + TimerW'(1);
+    shadow_clocks = (shadow_clocks << (WordShift + 2)) + (shadow_clocks << WordShift);
+  end
+
   // phase sequence of the current message
   always_comb begin
     phase_d = phase_q;
@@ -292,6 +304,7 @@ module ep_rt_msg
     second_tag_d = second_tag_q;
     status_sent_d = status_sent_q;
     late_d = late_q;
+    shadow_d = shadow_q;
     timer_arm = 1'b0;
     timer_base = '0;
     timer_offset = '0;
@@ -385,8 +398,17 @@ module ep_rt_msg
             status_sent_d = 1'b1;
             late_d = (since_q == LateSince);
           end
+        end else if (shadow_q) begin
+          natural_end = timer_fire;
         end else if (release_now && !dec_hold_i[bus]) begin
-          natural_end = 1'b1;
+          if (shut_q) begin
+            shadow_d = 1'b1;
+            timer_arm = 1'b1;
+            timer_base = time_i[TimerW-1:0] + TimerW'(1);
+            timer_offset = shadow_clocks;
+          end else begin
+            natural_end = 1'b1;
+          end
         end
       end
 
@@ -417,7 +439,9 @@ module ep_rt_msg
   always_comb begin
     if (emit_frozen) begin
       end_outcome = outcome_q;
-    end else if (!msg_q.legal) begin
+    end else if (found && (found_outcome == RT_FAILSAFE)) begin
+      end_outcome = RT_FAILSAFE;
+    end else if (!msg_q.legal && (found || cfg_i.enable)) begin
       end_outcome = RT_ILLEGAL;
     end else if (found) begin
       end_outcome = found_outcome;
@@ -477,7 +501,7 @@ module ep_rt_msg
     if (rx_pass) begin
       words_count = words_count + word_count_t'(1);
     end
-    if ((phase_q == MSG_TRANSMIT) && enc_mid_parity_i[bus] && status_parity_q) begin
+    if ((phase_q == MSG_TRANSMIT) && enc_mid_parity_i[bus] && status_parity_q && !msg_q.mode) begin
       words_count = words_count + word_count_t'(1);
     end
   end
@@ -546,7 +570,7 @@ module ep_rt_msg
     if (cmd_valid_i) begin
       msg_d = cmd_i;
       reply_d = !cmd_i.broadcast && !shutdown[cmd_i.bus];
-      shut_d = shutdown[cmd_i.bus];
+      shut_d = shutdown[cmd_i.bus] && !cmd_i.broadcast;
       stores_d = cmd_stores;
       busy_msg_d = cmd_busy;
       dbca_d = cmd_i.mode && cmd_i.legal && (cmd_field.count == ModeDynamicBusControl) &&
@@ -566,7 +590,7 @@ module ep_rt_msg
       released_d = 1'b0;
       since_d = '0;
       rx_hold_d = 1'b0;
-      outcome_d = !cmd_i.legal ? RT_ILLEGAL : !cfg_i.enable ? RT_DISABLED : RT_SUPERSEDED;
+      outcome_d = !cfg_i.enable ? RT_DISABLED : !cmd_i.legal ? RT_ILLEGAL : RT_SUPERSEDED;
     end
   end
 
@@ -678,7 +702,7 @@ module ep_rt_msg
     end_record.bus = bus;
     end_record.broadcast = msg_q.broadcast;
     end_record.log = msg_q.mode || !(end_outcome inside {RT_OK, RT_BUSY}) || msg_q.log_success;
-    end_record.irq = msg_q.irq;
+    end_record.irq = msg_q.irq && msg_q.legal;
   end
 
   ep_rt_msg_end u_end (
@@ -759,6 +783,7 @@ module ep_rt_msg
       released_q <= 1'b0;
       since_q <= '0;
       late_q <= 1'b0;
+      shadow_q <= 1'b0;
       announced_q <= '0;
       xfer_q <= XFER_IDLE;
       xfer_entered_q <= 1'b0;
@@ -798,6 +823,7 @@ module ep_rt_msg
       released_q <= released_d;
       since_q <= since_d;
       late_q <= cmd_valid_i ? 1'b0 : late_d;
+      shadow_q <= cmd_valid_i ? 1'b0 : shadow_d;
       announced_q <= announced_d;
       xfer_q <= xfer_d;
       xfer_entered_q <= (xfer_d != xfer_q);

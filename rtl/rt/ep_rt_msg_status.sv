@@ -55,12 +55,12 @@ module ep_rt_msg_status
 
   command_t effect_field;
   command_t validate_field;
-  logic keeps_status;
+  logic retained;
 
   assign effect_field = command_t'(effect_cmd_i.word);
   assign validate_field = command_t'(validate_cmd_i.word);
-  assign keeps_status = validate_cmd_i.mode && ((validate_field.count == ModeTransmitStatus) ||
-                                                (validate_field.count == ModeLastCommand));
+  assign retained = validate_cmd_i.mode && ((validate_field.count == ModeTransmitStatus) ||
+                                            (validate_field.count == ModeLastCommand));
 
   // the end of one message comes before the validation of the next
   always_comb begin
@@ -124,12 +124,16 @@ module ep_rt_msg_status
       endcase
     end
 
+    // an illegal form of mode code 2 or 18 clears ME and BCR like any other
+    // command, but is not kept as the last command
     if (validate_i) begin
-      if (!keeps_status) begin
-        message_error_d = 1'b0;
-        broadcast_received_d = 1'b0;
+      if (!retained) begin
         last_command_d = validate_cmd_i.word;
         last_command_valid_d = 1'b1;
+      end
+      if (!retained || !validate_cmd_i.legal) begin
+        message_error_d = 1'b0;
+        broadcast_received_d = 1'b0;
       end
       if (validate_cmd_i.broadcast) begin
         broadcast_received_d = 1'b1;
