@@ -11,7 +11,12 @@ common/host/ep_host_first.sv
 common/host/ep_host_axi.sv
 common/host/ep_host_arb.sv
 rt/ep_rt_cmd.sv
+rt/ep_rt_msg_timer.sv
+rt/ep_rt_msg_status.sv
+rt/ep_rt_msg_end.sv
 rt/ep_rt_msg.sv
+rt/ep_rt_buf_state.sv
+rt/ep_rt_buf_data.sv
 rt/ep_rt_buf.sv
 rt/ep_rt_host_regs.sv
 rt/ep_rt_host_ramport.sv
