@@ -109,10 +109,10 @@ message gets no reply. ``n`` is the word count of the command (1 to 32).
 RT-RT receive
 ~~~~~~~~~~~~~
 
-A receive command for this RT (own address or broadcast) followed
-contiguously on the same bus by a valid transmit command whose RT address is
-neither this RT's nor 31 and whose subaddress is not 0 or 31 makes this RT
-the receiver of an RT-RT transfer. The RT then waits for the transmitting
+A receive command for this RT (own address or broadcast) to a subaddress
+followed contiguously on the same bus by a valid transmit command whose RT
+address is neither this RT's nor 31 and whose subaddress is not 0 or 31
+makes this RT the receiver of an RT-RT transfer. The RT then waits for the transmitting
 RT's status word. That status counts only if its ``S`` is at or before
 ``Q``. It must be valid, carry the command sync, carry the address of the
 second command, and have message error and busy clear. ``n`` data words,
@@ -122,9 +122,9 @@ the last data word's ``S + 1152``.
 Broadcast RT-RT with this RT as sender
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A broadcast receive command followed contiguously on the same bus by a
-transmit command for this RT makes this RT the sender of a broadcast RT-RT
-transfer. The broadcast receive is dropped with no change of BCR or message
+A broadcast receive command to a subaddress followed contiguously on the
+same bus by a transmit command for this RT makes this RT the sender of a
+broadcast RT-RT transfer. The broadcast receive is dropped with no change of BCR or message
 error, no log entry and no counter, and the transmit command is served as
 usual.
 
@@ -161,8 +161,9 @@ ends after the write response.
 An illegal command clears BCR (and message error) like any other command,
 then sets message error. A transmit form gets a status-only reply. A receive
 form has its data words received and checked but not stored, and then gets a
-status-only reply. An illegal broadcast gets no reply. In every case the
-outcome is ``ILLEGAL``.
+status-only reply. An illegal broadcast gets no reply. The outcome is
+``ILLEGAL`` whatever else ends the message, except a fail-safe trip
+(``FAILSAFE``) and the clearing of ``ENABLE`` (``DISABLED``).
 
 Replies
 -------
@@ -260,8 +261,9 @@ Shutdown and fail-safe
 
 A command received on a bus whose transmitter is shut down is processed as
 usual (data stored, mode codes executed) but no word is transmitted, and it
-ends as ``SHUTDOWN`` when its reply would have ended. Reset and reset remote
-terminal clear both shutdowns.
+ends as ``SHUTDOWN`` when its reply would have ended. A broadcast command,
+which has no reply, ends as on a bus that is not shut down. Reset and reset
+remote terminal clear both shutdowns.
 
 The encoder's fail-safe stops a transmission that lasts 43,520 clocks, which
 no legal reply reaches (33 words are 42,240 clocks). A trip idles the pins,
@@ -305,10 +307,11 @@ Message end
 -----------
 
 A message with a reply ends in the first idle cycle after its last word.
-A message without a reply (broadcast, shut-down bus) ends in the cycle its
-reply would have started. An error ends the message when it is found. At a
-valid end the buffers commit, mode codes take effect, ``sync_o`` pulses for
-the synchronize codes, and the counters and log see the end. The host sees
+A broadcast message ends in the cycle its reply would have started, and a
+message on a shut-down bus when its reply would have ended. An error ends
+the message when it is found. At a valid end the buffers commit, mode codes
+take effect, ``sync_o`` pulses for the synchronize codes, and the counters
+and log see the end. The host sees
 the state row, counters and log entry of a message within 256 clocks of its
 end.
 
@@ -502,7 +505,9 @@ Row     Bits   Field            Meaning
 Every message ends with one entry unless it is an ``OK`` or ``BUSY``
 subaddress message whose descriptor has ``log_success`` clear. Mode codes
 are always logged. ``data_addr`` and ``words`` describe the buffer words
-written or read, including the words a failed receive left behind.
+written or read, including the words a failed receive left behind. A
+transmitted word counts once its parity bit is on the pins. A mode code has
+no buffer words.
 
 Counters and interrupts
 -----------------------
