@@ -47,27 +47,29 @@ Command unit to message engine
   other bus's encoder from it with no further register stage, so the pins
   are idle two clocks later.
 * ``cmd_valid_o``/``cmd_o`` (``rt_cmd_t``) give the validated command a few
-  cycles later, after the table read, with its legality. ``cmd_valid_o`` is
-  a one-cycle pulse and always follows a ``supersede_o`` of the same bus.
-* ``second_valid_o``/``second_o`` (``rt_second_t``) give a valid transmit
-  command for another RT that follows a receive command for this RT
-  contiguously on the same bus.
+  cycles later, after the table read, with its legality and the descriptor's
+  ``log_success`` and ``irq``. ``cmd_valid_o`` is a one-cycle pulse and
+  always follows a ``supersede_o`` of the same bus.
+* ``second_valid_o``/``second_o`` (``rt_second_t``) give, in the cycle the
+  decoder delivers it, a valid transmit command for another RT that follows
+  a receive command for this RT contiguously on the same bus.
 * ``sender_of_broadcast`` in ``rt_cmd_t`` marks a transmit command for this
   RT that follows a broadcast receive contiguously on the same bus.
 
 Message engine to buffer manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``start_valid``/``start`` (``rt_buf_start_t``) for every legal subaddress
-  command that stores or sends data, at validation. The buffer manager reads
+* ``start_valid``/``start`` (``rt_buf_start_t``), a one-cycle request, for
+  every legal subaddress command that stores or sends data, at validation. The buffer manager reads
   the descriptor, applies a transmit swap, and answers ``start_done`` with
   the data address of word 0 (``start_addr``).
 * ``rx_valid``/``rx_data``: one good receive data word, in order. The
   buffer manager writes it to the RAM within 64 clocks.
 * ``tx_valid``/``tx_data``/``tx_ready``: transmit data words, read ahead,
   the first available before the reply starts.
-* ``end_valid`` with ``end_commit``: the message ends, committing or not.
-  ``end_done`` follows when the state and its mirror are written.
+* ``end_valid`` with ``end_commit``, a one-cycle request after
+  ``start_done``: the message ends, committing or not. ``end_done`` follows
+  when the state and its mirror are written.
 
 Buffer manager and host unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -91,6 +93,152 @@ arbiter in ``ep_rt_host``: the command unit (table reads), the buffer
 manager (descriptor, data and state rows) and the host unit's log writer and
 post-reset pass. The arbiter serves one access a cycle and alternates the
 block class with the host when both wait.
+
+Command unit
+------------
+
+``ep_rt_cmd`` looks at the word of each decoder in the cycle it is
+delivered. A word with a command sync, no error flag and the latched address
+(or 31 while ``BCAST_ENABLE`` is set) is a command for this RT while
+``ENABLE`` is set. That test is the supersede strobe, which leaves the unit
+without a register. The same cycle also decides the RT-RT second command and
+the sender-of-broadcast mark from one flag a bus, which records that the
+previous word on that bus was a receive command for this RT to a subaddress
+(own or broadcast, and broadcast alone for the mark).
+
+Each bus has one slot for a command waiting for its look-up. A command on a
+bus can only follow the previous one by a word, so one slot is enough. When
+both slots are full the older is served first, and bus A first when both
+came in the same cycle. The look-up reads the table row
+``IllegalRowBase + index[11:6]`` and, for a subaddress command, the
+descriptor's configuration row, whose ``log_success`` and ``irq`` travel with
+the command. Both reads are requested in consecutive cycles, so without
+contention ``cmd_valid_o`` follows the decoder word by about seven clocks.
+The forbidden forms are decoded beside the reads and combined with the table
+bit in the last cycle.
+
+A command that has raised the strobe is always handed over, even when
+``ENABLE`` is cleared before its look-up ends, so the engine sees exactly one
+``cmd_valid`` for each strobe.
+
+Message engine
+--------------
+
+``ep_rt_msg`` runs one message at a time and is split into four modules.
+
+===================== ============================================================
+Module                Contents
+===================== ============================================================
+``ep_rt_msg``         phases, word checks, encoder and buffer manager exchanges
+``ep_rt_msg_timer``   one-shot timer with a target in chip time
+``ep_rt_msg_status``  ME, BCR, shutdowns, terminal flag inhibit, last command and
+                      status, mode-code registers, ``sync_o`` and ``reset_rt_o``
+``ep_rt_msg_end``     two-place queue of ``rt_end_t`` towards the log writer
+===================== ============================================================
+
+A validated command takes a snapshot of the status bits, ``DBC_ACCEPT``,
+``RESP_DELAY`` and ``RTRT_TIMEOUT``, and of the data word of a transmit mode
+code (``VECTOR``, ``BIT_WORD`` or the last command). The command then enters
+one of the following phases.
+
+=============== =====================================================================
+Phase           Meaning
+=============== =====================================================================
+``IDLE``        no message
+``RECEIVE``     data words expected; each good word goes to the buffer manager or,
+                for a mode code, to the mode data register
+``RTRT_WAIT``   second command seen, waiting for the transmitting RT's sync
+``RTRT_WORD``   that sync counted, waiting for its status word
+``REPLY_WAIT``  all words in, waiting for the reply time and a quiet line
+``TRANSMIT``    status and data words on the pins
+``SUPERSEDED``  ended by a superseding command, end record held until that
+                command is handed over
+=============== =====================================================================
+
+Receive checks
+~~~~~~~~~~~~~~
+
+In ``RECEIVE`` a data word with an error flag or a command sync ends the
+message as ``DATA_ERROR``, and a word without the contiguous flag as
+``WORD_COUNT``. The decoder's ``receiving`` stays high over contiguous words,
+so its fall before the last word is a missing word. A word whose sync never
+comes on a line that stays active is caught by the timer, armed at each word
+for the next sync's confirmation plus 64 clocks and cancelled by that sync.
+
+Reply timer
+~~~~~~~~~~~
+
+The timer is armed with a base taken from a decoder tag and an offset, and
+loads ``base + offset - time - 1`` into a down counter, so it fires in the
+cycle whose chip time is ``base + offset``. A target already passed fires at
+once. Only the low 17 bits of the times are used.
+
+For a reply the base is the tag of the last word the RT received and the
+offset ``1152 + RESP_DELAY - 97``. The status word is offered to the encoder
+as soon as the phase is entered, and the encoder's ``hold`` is released in
+the cycle the timer fires. The encoder starts in that cycle and the pins show
+the sync one cycle later, at ``P + RESP_DELAY - 96``.
+
+Line hold
+~~~~~~~~~
+
+``hold`` stays high while the message's decoder holds, so activity after
+``P`` delays the start until the decoder decides. A confirmed sync in
+``REPLY_WAIT`` ends the message as ``WORD_COUNT`` and stops the encoder,
+which drops the waiting status word. When the hold falls the encoder starts
+at once. A started pulse three cycles or more after the timer fired means
+``R - P`` exceeds ``RESP_DELAY + 1`` and the outcome becomes
+``LATE_REPLY``. A broadcast ends when the timer has fired and the line is
+quiet. A message on a shut-down bus re-arms the timer at that point for the
+length of the reply it withholds and ends when it fires.
+
+RT-RT decision
+~~~~~~~~~~~~~~
+
+The second command arms the timer with its own tag as base and
+``1152 + RTRT_TIMEOUT + DecConfirmDelay`` as offset. A sync with ``S`` at
+``Q`` is confirmed exactly ``DecConfirmDelay`` after ``Q``, so a sync
+confirmed while the timer runs is compared by its tag: ``S - P2`` at most
+``RTRT_TIMEOUT`` counts, a later one ends the message as ``NO_STATUS``. The
+timer firing with no sync in that cycle ends it as ``NO_STATUS`` too. The
+decision is therefore made from the tag and is exact to the clock. The
+status word that follows is checked for errors, command sync, the second
+command's address, ME and busy, and the data words are then received as in
+``RECEIVE``.
+
+Superseding commands
+~~~~~~~~~~~~~~~~~~~~
+
+The supersede strobe drives ``stop`` of both encoders without a register, so
+a transmission ends at the next clock edge and the pins are idle in the
+following cycle. The strobe also freezes the message in progress with
+``SUPERSEDED`` (another bus) or ``WORD_COUNT`` (its own bus), unless the
+message ends normally in the same cycle, in which case that end stands. The
+frozen end is emitted when the superseding command is handed over, which
+lets a broadcast receive be dropped without trace when that command carries
+the sender-of-broadcast mark. A counter of strobes not yet handed over tells
+whether another command is already waiting. A command handed over while
+another waits is frozen at once, which serves two commands in the same
+cycle in the order the specification gives. Clearing ``ENABLE`` stops both
+encoders in the same way and ends the message in progress as ``DISABLED``.
+
+Ends
+~~~~
+
+A message ends in one cycle, in which the end record is pushed to the queue,
+the status module sees the error or the mode code's effect, and the buffer
+manager's exchange is closed. The queue holds the two ends that can follow
+each other within a few cycles (a frozen message and a command frozen at
+once). The buffer manager gets a one-cycle start when a legal subaddress
+command with busy clear is validated, after the previous message's
+``end_done``, and a one-cycle end with ``end_commit`` when the message ends,
+held back until ``start_done`` if necessary. Receive words wait in a
+one-word register until the start is answered.
+
+The engine's assertions check one message at a time, one end for each
+strobe, the buffer manager and host handshakes, that the two transmitters
+are never active together, that no transmission starts on a shut-down bus or
+while its decoder held, and that a stop idles the encoder at the next edge.
 
 Buffer manager
 --------------
