@@ -146,6 +146,8 @@ module ep_rt_msg
   logic xfer_entered_q;
   logic want_start_q;
   logic want_start_d;
+  logic owns_q;
+  logic owns_d;
   logic end_pending_q;
   logic end_pending_d;
   logic commit_q;
@@ -498,7 +500,7 @@ module ep_rt_msg
 
   always_comb begin
     words_count = words_q;
-    if (rx_pass) begin
+    if (rx_pass && !end_pending_q) begin
       words_count = words_count + word_count_t'(1);
     end
     if ((phase_q == MSG_TRANSMIT) && enc_mid_parity_i[bus] && status_parity_q && !msg_q.mode) begin
@@ -562,7 +564,7 @@ module ep_rt_msg
     if (freeze) begin
       outcome_d = !msg_q.legal ? RT_ILLEGAL : supersede_i[!bus] ? RT_SUPERSEDED : RT_WORD_COUNT;
     end
-    if (emit) begin
+    if (emit && !owns_q) begin
       rx_hold_d = 1'b0;
     end
 
@@ -589,7 +591,6 @@ module ep_rt_msg
       status_parity_d = 1'b0;
       released_d = 1'b0;
       since_d = '0;
-      rx_hold_d = 1'b0;
       outcome_d = !cfg_i.enable ? RT_DISABLED : !cmd_i.legal ? RT_ILLEGAL : RT_SUPERSEDED;
     end
   end
@@ -623,11 +624,12 @@ module ep_rt_msg
     end
   end
 
-  // buffer manager exchange; the end of the old message comes before the
-  // start of the new one
+  // buffer manager exchange; a message that ends hands its last receive
+  // word over before its end, and the next start waits for the end's answer
   always_comb begin
     xfer_d = xfer_q;
     want_start_d = want_start_q;
+    owns_d = owns_q;
     end_pending_d = end_pending_q;
     commit_d = commit_q;
     start_d = start_q;
@@ -638,6 +640,7 @@ module ep_rt_msg
         if (want_start_q) begin
           xfer_d = XFER_START;
           want_start_d = 1'b0;
+          owns_d = 1'b1;
           start_d.transmit = field.transmit;
           start_d.subaddress = field.subaddress;
           start_d.words = msg_q.words;
@@ -648,7 +651,12 @@ module ep_rt_msg
       XFER_START: begin
         if (buf_start_done_i) begin
           start_addr_d = buf_start_addr_i;
-          xfer_d = end_pending_q ? XFER_END : XFER_ACTIVE;
+          xfer_d = XFER_ACTIVE;
+        end
+      end
+      XFER_ACTIVE: begin
+        if (end_pending_q && !rx_hold_q) begin
+          xfer_d = XFER_END;
           end_pending_d = 1'b0;
         end
       end
@@ -662,16 +670,16 @@ module ep_rt_msg
     endcase
 
     if (emit) begin
-      want_start_d = 1'b0;
-      if (xfer_q == XFER_ACTIVE) begin
-        xfer_d = XFER_END;
-        commit_d = !drop && end_valid_end && (field.transmit ? (end_outcome != RT_SHUTDOWN) : 1'b1);
-      end else if ((xfer_q == XFER_START) && !buf_start_done_i) begin
+      if (want_start_q) begin
+        want_start_d = 1'b0;
+        if (xfer_q == XFER_IDLE) begin
+          xfer_d = XFER_IDLE;
+          owns_d = 1'b0;
+        end
+      end else if (owns_q) begin
+        owns_d = 1'b0;
         end_pending_d = 1'b1;
-        commit_d = 1'b0;
-      end else if ((xfer_q == XFER_START) && buf_start_done_i) begin
-        xfer_d   = XFER_END;
-        commit_d = 1'b0;
+        commit_d = !drop && end_valid_end && (field.transmit ? (end_outcome != RT_SHUTDOWN) : 1'b1);
       end
     end
     if (cmd_valid_i) begin
@@ -696,8 +704,8 @@ module ep_rt_msg
     end else if (msg_q.mode && (msg_q.words != '0)) begin
       end_record.second = mode_data_q;
     end
-    end_record.words = words_count;
-    end_record.data_addr = (words_count != '0) ? start_addr_q : '0;
+    end_record.words = words_count + word_count_t'(owns_q && rx_hold_d);
+    end_record.data_addr = (end_record.words != '0) ? start_addr_q : '0;
     end_record.outcome = end_outcome;
     end_record.bus = bus;
     end_record.broadcast = msg_q.broadcast;
@@ -788,6 +796,7 @@ module ep_rt_msg
       xfer_q <= XFER_IDLE;
       xfer_entered_q <= 1'b0;
       want_start_q <= 1'b0;
+      owns_q <= 1'b0;
       end_pending_q <= 1'b0;
       commit_q <= 1'b0;
       start_q <= '0;
@@ -828,6 +837,7 @@ module ep_rt_msg
       xfer_q <= xfer_d;
       xfer_entered_q <= (xfer_d != xfer_q);
       want_start_q <= want_start_d;
+      owns_q <= owns_d;
       end_pending_q <= end_pending_d;
       commit_q <= commit_d;
       start_q <= start_d;
@@ -890,6 +900,7 @@ module ep_rt_msg
   `EP_ASSERT(BufEndPulse_A, buf_end_valid_o |=> !buf_end_valid_o)
   `EP_ASSERT(BufEndDoneWanted_A, buf_end_done_i |-> xfer_q == XFER_END)
   `EP_ASSERT(RxAfterStart_A, buf_rx_valid_o |-> xfer_q == XFER_ACTIVE)
+  `EP_ASSERT(AddressKnownAtEnd_A, emit && (end_record.words != '0) |-> xfer_q == XFER_ACTIVE)
   `EP_ASSERT(RxHoldFree_A, rx_take && stores_q && !msg_q.mode |-> !rx_hold_q || rx_pass)
   `EP_ASSERT(TxReadyWithValid_A, buf_tx_ready_o |-> buf_tx_valid_i)
   `EP_ASSERT(
@@ -919,6 +930,7 @@ module ep_rt_msg
   `EP_COVER(FailsafeEnd_C, emit && (end_outcome == RT_FAILSAFE))
   `EP_COVER(DisabledEnd_C, emit && (end_outcome == RT_DISABLED))
   `EP_COVER(EndBeforeStartDone_C, emit && (xfer_q == XFER_START))
+  `EP_COVER(LastWordAfterEnd_C, emit && owns_q && rx_hold_d)
 `endif
 
 endmodule
