@@ -74,22 +74,36 @@ Message engine to buffer manager
 Buffer manager and host unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``lock_valid``/``lock_value``/``lock_done``: a ``LOCK`` write. The host
-  unit holds its write response until ``lock_done``.
+* ``lock_valid``/``lock_value``/``lock_done``: a ``LOCK`` write.
+  ``lock_valid`` rises with the write and stays high, with ``lock_value``
+  stable and its bits 0 and 31 clear, until ``lock_done`` is high for one
+  cycle. The host unit answers the write in that cycle.
 
 Message engine and host unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``rt_cfg_t`` from the host unit's registers, ``rt_state_t`` to them.
 * ``end_valid``/``end`` (``rt_end_t``)/``end_ready`` into the log writer
-  and counters. The log writer holds at least two ends.
+  and counters, a valid held until ready. The log writer queues four ends.
+  ``end.log`` asks for an entry (``log_success`` already applied) and
+  ``end.irq`` raises the ``LOG`` cause when that entry is written.
 * ``failsafe``, ``reset_rt`` pulses for the interrupt causes.
+
+Message engine and encoders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message engine offers words to both encoders on ``enc_valid`` (one bit
+a bus) with a shared ``enc_word`` and ``enc_first``, and drives each
+encoder's ``hold``, ``abort`` and ``stop``. It reads back ``ready``,
+``started``, ``mid_parity``, ``active``, ``end`` and ``failsafe_trip`` of
+each.
 
 Message RAM ports
 ~~~~~~~~~~~~~~~~~
 
 Every block requester has one ``ram_req_t``/``ram_rsp_t`` pair into the
-arbiter in ``ep_rt_host``: the command unit (table reads), the buffer
+arbiter in ``ep_rt_host``: the command unit (table and configuration-row
+reads), the buffer
 manager (descriptor, data and state rows) and the host unit's log writer and
 post-reset pass. The arbiter serves one access a cycle and alternates the
 block class with the host when both wait.
@@ -414,4 +428,5 @@ Assertion                   Rule
 
 A command is open from its ``cmd_valid`` until an end is taken. A command
 with ``sender_of_broadcast`` set takes the place of the broadcast receive
-that it drops, which ends with no end of its own.
+that it drops, which ends with no end of its own. The ping-pong rules that
+keep the host from reading a torn buffer are asserted inside ``ep_rt_buf``.
