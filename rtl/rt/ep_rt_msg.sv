@@ -141,25 +141,12 @@ module ep_rt_msg
   logic [2:0] announced_d;
 
   // exchange with the buffer manager
-  rt_xfer_e xfer_q;
-  rt_xfer_e xfer_d;
-  logic xfer_entered_q;
-  logic want_start_q;
-  logic want_start_d;
-  logic owns_q;
-  logic owns_d;
-  logic end_pending_q;
-  logic end_pending_d;
-  logic commit_q;
-  logic commit_d;
-  rt_buf_start_t start_q;
-  rt_buf_start_t start_d;
-  word_addr_t start_addr_q;
-  word_addr_t start_addr_d;
-  logic rx_hold_q;
-  logic rx_hold_d;
-  logic [15:0] rx_data_q;
-  logic [15:0] rx_data_d;
+  logic xfer_active;
+  logic rx_counted;
+  logic rx_owed;
+  word_addr_t start_addr;
+  rt_buf_start_t start_fields;
+  logic commit;
 
   // status and mode-code state
   logic message_error;
@@ -208,7 +195,6 @@ module ep_rt_msg
   logic take_status;
   logic take_data;
   logic [15:0] data_word;
-  logic rx_pass;
   logic [TimerW-1:0] shadow_clocks;
   rt_msg_phase_e phase_next;
   logic timer_arm_next;
@@ -469,7 +455,7 @@ module ep_rt_msg
   // drops the waiting status word
   assign present_status = (phase_q == MSG_REPLY_WAIT) && reply_q && !status_taken_q && cfg_i.enable;
   assign present_data = (phase_q == MSG_TRANSMIT) && (tx_left_q != '0) && enc_active_i[bus] &&
-      (msg_q.mode || ((xfer_q == XFER_ACTIVE) && buf_tx_valid_i));
+      (msg_q.mode || (xfer_active && buf_tx_valid_i));
   assign data_word = msg_q.mode ? mode_data_q : buf_tx_data_i;
   assign take_status = present_status && enc_ready_i[bus];
   assign take_data = present_data && enc_ready_i[bus];
@@ -490,17 +476,12 @@ module ep_rt_msg
   assign buf_tx_ready_o = take_data && !msg_q.mode;
   assign dec_blank_o = enc_active_i;
 
-  // receive words pass to the buffer manager once it has answered the start
-  assign rx_pass = rx_hold_q && (xfer_q == XFER_ACTIVE);
-  assign buf_rx_valid_o = rx_pass;
-  assign buf_rx_data_o = rx_data_q;
-
   // data words stored, or sent once their parity bit is on the pins
   word_count_t words_count;
 
   always_comb begin
     words_count = words_q;
-    if (rx_pass && !end_pending_q) begin
+    if (rx_counted) begin
       words_count = words_count + word_count_t'(1);
     end
     if ((phase_q == MSG_TRANSMIT) && enc_mid_parity_i[bus] && status_parity_q && !msg_q.mode) begin
@@ -531,8 +512,6 @@ module ep_rt_msg
     status_parity_d = status_parity_q;
     released_d = released_q || release_now;
     since_d = since_q;
-    rx_hold_d = rx_hold_q && !rx_pass;
-    rx_data_d = rx_data_q;
     announced_d = announced_q + supersede_count - 3'(cmd_valid_i);
 
     if (release_now && (since_q != LateSince)) begin
@@ -543,9 +522,6 @@ module ep_rt_msg
     if (rx_take) begin
       if (msg_q.mode) begin
         mode_data_d = word.data;
-      end else if (stores_q) begin
-        rx_hold_d = 1'b1;
-        rx_data_d = word.data;
       end
     end
     words_d = words_count;
@@ -563,9 +539,6 @@ module ep_rt_msg
     // frozen until the next command is handed over
     if (freeze) begin
       outcome_d = !msg_q.legal ? RT_ILLEGAL : supersede_i[!bus] ? RT_SUPERSEDED : RT_WORD_COUNT;
-    end
-    if (emit && !owns_q) begin
-      rx_hold_d = 1'b0;
     end
 
     // validation
@@ -624,74 +597,41 @@ module ep_rt_msg
     end
   end
 
-  // buffer manager exchange; a message that ends hands its last receive
-  // word over before its end, and the next start waits for the end's answer
+  // buffer manager exchange
   always_comb begin
-    xfer_d = xfer_q;
-    want_start_d = want_start_q;
-    owns_d = owns_q;
-    end_pending_d = end_pending_q;
-    commit_d = commit_q;
-    start_d = start_q;
-    start_addr_d = start_addr_q;
-
-    unique case (xfer_q)
-      XFER_IDLE: begin
-        if (want_start_q) begin
-          xfer_d = XFER_START;
-          want_start_d = 1'b0;
-          owns_d = 1'b1;
-          start_d.transmit = field.transmit;
-          start_d.subaddress = field.subaddress;
-          start_d.words = msg_q.words;
-          start_d.broadcast = msg_q.broadcast;
-          start_d.tag = msg_q.tag[31:0];
-        end
-      end
-      XFER_START: begin
-        if (buf_start_done_i) begin
-          start_addr_d = buf_start_addr_i;
-          xfer_d = XFER_ACTIVE;
-        end
-      end
-      XFER_ACTIVE: begin
-        if (end_pending_q && !rx_hold_q) begin
-          xfer_d = XFER_END;
-          end_pending_d = 1'b0;
-        end
-      end
-      XFER_END: begin
-        if (buf_end_done_i) begin
-          xfer_d = XFER_IDLE;
-        end
-      end
-      default: begin
-      end
-    endcase
-
-    if (emit) begin
-      if (want_start_q) begin
-        want_start_d = 1'b0;
-        if (xfer_q == XFER_IDLE) begin
-          xfer_d = XFER_IDLE;
-          owns_d = 1'b0;
-        end
-      end else if (owns_q) begin
-        owns_d = 1'b0;
-        end_pending_d = 1'b1;
-        commit_d = !drop && end_valid_end && (field.transmit ? (end_outcome != RT_SHUTDOWN) : 1'b1);
-      end
-    end
-    if (cmd_valid_i) begin
-      want_start_d = cmd_stores && !cmd_later && cfg_i.enable;
-    end
+    start_fields = '0;
+    start_fields.transmit = field.transmit;
+    start_fields.subaddress = field.subaddress;
+    start_fields.words = msg_q.words;
+    start_fields.broadcast = msg_q.broadcast;
+    start_fields.tag = msg_q.tag[31:0];
   end
 
-  // start and end are one-cycle requests, each answered by a done pulse
-  assign buf_start_valid_o = (xfer_q == XFER_START) && xfer_entered_q;
-  assign buf_start_o = start_q;
-  assign buf_end_valid_o = (xfer_q == XFER_END) && xfer_entered_q;
-  assign buf_end_commit_o = commit_q;
+  assign commit = !drop && end_valid_end && (!field.transmit || (end_outcome != RT_SHUTDOWN));
+
+  ep_rt_msg_xfer u_xfer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .want_i           (cmd_valid_i && cmd_stores && !cmd_later && cfg_i.enable),
+      .start_i          (start_fields),
+      .emit_i           (emit),
+      .commit_i         (commit),
+      .take_i           (rx_take && stores_q && !msg_q.mode),
+      .data_i           (word.data),
+      .active_o         (xfer_active),
+      .counted_o        (rx_counted),
+      .owed_o           (rx_owed),
+      .start_addr_o     (start_addr),
+      .buf_start_valid_o(buf_start_valid_o),
+      .buf_start_o      (buf_start_o),
+      .buf_start_done_i (buf_start_done_i),
+      .buf_start_addr_i (buf_start_addr_i),
+      .buf_rx_valid_o   (buf_rx_valid_o),
+      .buf_rx_data_o    (buf_rx_data_o),
+      .buf_end_valid_o  (buf_end_valid_o),
+      .buf_end_commit_o (buf_end_commit_o),
+      .buf_end_done_i   (buf_end_done_i)
+  );
 
   // end record
   always_comb begin
@@ -704,8 +644,8 @@ module ep_rt_msg
     end else if (msg_q.mode && (msg_q.words != '0)) begin
       end_record.second = mode_data_q;
     end
-    end_record.words = words_count + word_count_t'(owns_q && rx_hold_d);
-    end_record.data_addr = (end_record.words != '0) ? start_addr_q : '0;
+    end_record.words = words_count + word_count_t'(rx_owed);
+    end_record.data_addr = (end_record.words != '0) ? start_addr : '0;
     end_record.outcome = end_outcome;
     end_record.bus = bus;
     end_record.broadcast = msg_q.broadcast;
@@ -793,16 +733,6 @@ module ep_rt_msg
       late_q <= 1'b0;
       shadow_q <= 1'b0;
       announced_q <= '0;
-      xfer_q <= XFER_IDLE;
-      xfer_entered_q <= 1'b0;
-      want_start_q <= 1'b0;
-      owns_q <= 1'b0;
-      end_pending_q <= 1'b0;
-      commit_q <= 1'b0;
-      start_q <= '0;
-      start_addr_q <= '0;
-      rx_hold_q <= 1'b0;
-      rx_data_q <= '0;
     end else begin
       phase_q <= phase_next;
       msg_q <= msg_d;
@@ -834,16 +764,6 @@ module ep_rt_msg
       late_q <= cmd_valid_i ? 1'b0 : late_d;
       shadow_q <= cmd_valid_i ? 1'b0 : shadow_d;
       announced_q <= announced_d;
-      xfer_q <= xfer_d;
-      xfer_entered_q <= (xfer_d != xfer_q);
-      want_start_q <= want_start_d;
-      owns_q <= owns_d;
-      end_pending_q <= end_pending_d;
-      commit_q <= commit_d;
-      start_q <= start_d;
-      start_addr_q <= start_addr_d;
-      rx_hold_q <= rx_hold_d;
-      rx_data_q <= rx_data_d;
     end
   end
 
@@ -895,17 +815,11 @@ module ep_rt_msg
   `EP_ASSERT(FrozenHasOutcome_A, phase_q == MSG_SUPERSEDED |-> outcome_q != RT_OK)
 
   // handshakes
-  `EP_ASSERT(StartPulse_A, buf_start_valid_o |=> !buf_start_valid_o)
-  `EP_ASSERT(StartDoneWanted_A, buf_start_done_i |-> xfer_q == XFER_START)
-  `EP_ASSERT(BufEndPulse_A, buf_end_valid_o |=> !buf_end_valid_o)
-  `EP_ASSERT(BufEndDoneWanted_A, buf_end_done_i |-> xfer_q == XFER_END)
-  `EP_ASSERT(RxAfterStart_A, buf_rx_valid_o |-> xfer_q == XFER_ACTIVE)
-  `EP_ASSERT(AddressKnownAtEnd_A, emit && (end_record.words != '0) |-> xfer_q == XFER_ACTIVE)
-  `EP_ASSERT(RxHoldFree_A, rx_take && stores_q && !msg_q.mode |-> !rx_hold_q || rx_pass)
+  `EP_ASSERT(AddressKnownAtEnd_A, emit && (end_record.words != '0) |-> xfer_active)
   `EP_ASSERT(TxReadyWithValid_A, buf_tx_ready_o |-> buf_tx_valid_i)
   `EP_ASSERT(
       TxHeld_A,
-      buf_tx_valid_i && !buf_tx_ready_o && (xfer_q == XFER_ACTIVE) && !emit |=> buf_tx_valid_i || (xfer_q != XFER_ACTIVE))
+      buf_tx_valid_i && !buf_tx_ready_o && xfer_active && !emit |=> buf_tx_valid_i || !xfer_active)
   `EP_ASSERT(DataInTime_A, (phase_q == MSG_TRANSMIT) && enc_end_i[bus] |-> tx_left_q == '0)
 
   `EP_ASSERT_KNOWN(ControlKnown_A, {enc_valid_o, enc_stop_o, enc_hold_o, buf_start_valid_o,
@@ -929,8 +843,6 @@ module ep_rt_msg
   `EP_COVER(ExtraWord_C, (phase_q == MSG_REPLY_WAIT) && sync_valid)
   `EP_COVER(FailsafeEnd_C, emit && (end_outcome == RT_FAILSAFE))
   `EP_COVER(DisabledEnd_C, emit && (end_outcome == RT_DISABLED))
-  `EP_COVER(EndBeforeStartDone_C, emit && (xfer_q == XFER_START))
-  `EP_COVER(LastWordAfterEnd_C, emit && owns_q && rx_hold_d)
 `endif
 
 endmodule
