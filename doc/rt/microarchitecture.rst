@@ -138,12 +138,13 @@ A command that has raised the strobe is always handed over, even when
 Message engine
 --------------
 
-``ep_rt_msg`` runs one message at a time and is split into four modules.
+``ep_rt_msg`` runs one message at a time and is split into five modules.
 
 ===================== ============================================================
 Module                Contents
 ===================== ============================================================
-``ep_rt_msg``         phases, word checks, encoder and buffer manager exchanges
+``ep_rt_msg``         phases, word checks, encoder exchange, end records
+``ep_rt_msg_xfer``    start, receive word and end exchange with the buffer manager
 ``ep_rt_msg_timer``   one-shot timer with a target in chip time
 ``ep_rt_msg_status``  ME, BCR, shutdowns, terminal flag inhibit, last command and
                       status, mode-code registers, ``sync_o`` and ``reset_rt_o``
@@ -245,9 +246,11 @@ manager's exchange is closed. The queue holds the two ends that can follow
 each other within a few cycles (a frozen message and a command frozen at
 once). The buffer manager gets a one-cycle start when a legal subaddress
 command with busy clear is validated, after the previous message's
-``end_done``, and a one-cycle end with ``end_commit`` when the message ends,
-held back until ``start_done`` if necessary. Receive words wait in a
-one-word register until the start is answered.
+``end_done``, and a one-cycle end with ``end_commit`` when the message ends.
+Receive words wait in a one-word register until the start is answered. The
+end waits for ``start_done`` and for that register to empty, so a word taken
+in the cycle a message fails is still stored and counted. A start not yet
+sent when its message ends is withdrawn.
 
 The engine's assertions check one message at a time, one end for each
 strobe, the buffer manager and host handshakes, that the two transmitters
