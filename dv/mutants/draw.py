@@ -8,7 +8,8 @@ line takes the first operator that applies to it. Rows already in the table
 are kept; a new draw only adds rows, and a line already in the table is not
 drawn again. With --unit the draw takes lines of that unit alone, so that
 one unit's share can be topped up after its RTL changes (for example
---unit dec --count 6 --test test-dec).
+--unit dec --count 6 --test test-dec). With --block rt the draw takes the
+remote terminal's units and writes the remote terminal's own table.
 """
 import argparse
 import csv
@@ -17,8 +18,21 @@ import subprocess
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = Path(__file__).resolve().parent / "mutants.tsv"
-UNITS = ["enc", "dec", "seq", "retry", "health", "sched", "host"]
+# each block's units: the folder and the file-name pattern of each unit, and its table
+BLOCKS = {
+    "bc": {
+        "table": "mutants.tsv",
+        "units": {
+            "enc": ("rtl/common/enc", "*.sv"),
+            "dec": ("rtl/common/dec", "*.sv"),
+            **{unit: (f"rtl/{unit}", "*.sv") for unit in ["seq", "retry", "health", "sched", "host"]},
+        },
+    },
+    "rt": {
+        "table": "rt_mutants.tsv",
+        "units": {unit: ("rtl/rt", f"ep_rt_{unit}*.sv") for unit in ["cmd", "msg", "buf", "host"]},
+    },
+}
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # operator name, pattern, replacement; the first match on a line is changed
@@ -58,8 +72,8 @@ def mutate(text):
 
 def candidates(units):
     rows = []
-    for unit in units:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for unit, (folder, pattern) in units.items():
+        for path in sorted((ROOT / folder).glob(pattern)):
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 stripped = text.strip()
@@ -95,20 +109,25 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1553)
-    parser.add_argument("--unit", choices=UNITS, help="draw from this unit only")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="bc")
+    parser.add_argument("--unit", help="draw from this unit of the block only")
     parser.add_argument("--test", default="", help="make target written into the new rows")
     parser.add_argument("--kind", choices=("control", "data"),
                         help="draw every row from this kind, to replace a row of that kind")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    table = Path(__file__).resolve().parent / block["table"]
+    if args.unit and args.unit not in block["units"]:
+        parser.error(f"--unit must be one of {', '.join(block['units'])}")
 
     existing = []
-    if TABLE.exists():
-        with TABLE.open() as handle:
+    if table.exists():
+        with table.open() as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
     # a line already drawn stays taken after it moves
     taken = {(row["file"], row["line"]) for row in existing}
     taken_text = {(row["file"], row["old"]) for row in existing}
-    units = [args.unit] if args.unit else UNITS
+    units = {args.unit: block["units"][args.unit]} if args.unit else block["units"]
     pool = [row for row in candidates(units)
             if (row[2], str(row[3])) not in taken and (row[2], row[4].strip()) not in taken_text]
     keyed = {f"{row[2]}:{row[3]}": row for row in pool}
@@ -122,7 +141,7 @@ def main():
         drawn += shuf(keys, count, args.seed + len(kind))
 
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)
-    with TABLE.open("a" if existing else "w", newline="") as handle:
+    with table.open("a" if existing else "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         if not existing:
             writer.writeheader()
@@ -132,7 +151,7 @@ def main():
             writer.writerow({"id": next_id, "unit": unit, "kind": kind, "file": path,
                              "line": number, "old": text.strip(), "new": new.strip(), "test": args.test})
             next_id += 1
-    print(f"drew {len(drawn)} mutants into {TABLE.relative_to(ROOT)}")
+    print(f"drew {len(drawn)} mutants into {table.relative_to(ROOT)}")
 
 
 if __name__ == "__main__":
