@@ -134,24 +134,28 @@ def level_of(p, n):
     return IDLE
 
 
-def decode(edges, start_ps, end_ps, strict=False):
+def decode(edges, start_ps, end_ps, strict=False, rate=1.0):
     """Sample every half-bit at its centre; a strict decode also wants every
-    edge on the 32-clock grid of the first sync edge."""
+    edge on the 32-clock grid of the first sync edge. A sender off the
+    nominal bit rate by a factor is sampled on its own grid."""
     times = [t for t, _ in edges]
 
     def level_at(t):
         k = bisect.bisect_right(times, t) - 1
         return edges[k][1] if k >= 0 else IDLE
 
+    def span_ps(clocks):
+        return round(clocks * PERIOD_PS / rate)
+
     words = []
-    span = (end_ps - start_ps) / (WORD * PERIOD_PS)
+    span = (end_ps - start_ps) / span_ps(WORD)
     count = int(span + 0.25)
     problems = []
     for k in range(count):
-        base = start_ps + k * WORD * PERIOD_PS
+        base = start_ps + span_ps(k * WORD)
         errors = []
-        first = level_at(base + 48 * PERIOD_PS)
-        second = level_at(base + 144 * PERIOD_PS)
+        first = level_at(base + span_ps(48))
+        second = level_at(base + span_ps(144))
         if first == HIGH and second == LOW:
             sync = COMMAND
         elif first == LOW and second == HIGH:
@@ -162,9 +166,9 @@ def decode(edges, start_ps, end_ps, strict=False):
         data = 0
         ones = 0
         for bit in range(17):
-            centre = base + (192 + BIT * bit + 16) * PERIOD_PS
+            centre = base + span_ps(192 + BIT * bit + 16)
             a = level_at(centre)
-            b = level_at(centre + HALF_BIT * PERIOD_PS)
+            b = level_at(centre + span_ps(HALF_BIT))
             if a == b or IDLE in (a, b) or CLASH in (a, b):
                 errors.append(f"manchester bit {bit}")
             value = 1 if a == HIGH else 0
@@ -173,7 +177,7 @@ def decode(edges, start_ps, end_ps, strict=False):
                 data = data << 1 | value
         if ones % 2 == 0:
             errors.append("parity")
-        mid_target = base + SYNC_HALF * PERIOD_PS
+        mid_target = base + span_ps(SYNC_HALF)
         near = [t for t in times if abs(t - mid_target) <= 40 * PERIOD_PS]
         mid = min(near, key=lambda t: abs(t - mid_target)) if near else mid_target
         words.append(Word(sync if sync is not None else DATA, data, not errors, base, mid, errors))
@@ -204,6 +208,8 @@ class LineMonitor:
         self.start_ps = None
         self.task = None
         self.last_ps = 0
+        # bit rate of a sender off nominal, by the start of its transmission
+        self.rates = {}
 
     def sample(self):
         raw = self.signal.value
@@ -244,7 +250,8 @@ class LineMonitor:
                 self.finish(t)
 
     def finish(self, end_ps):
-        words, leftover, problems = decode(self.edges, self.start_ps, end_ps, self.strict)
+        rate = self.rates.pop(self.start_ps, 1.0)
+        words, leftover, problems = decode(self.edges, self.start_ps, end_ps, self.strict, rate)
         item = Transmission(self.bus, self.start_ps, end_ps, self.edges, words, leftover)
         self.start_ps = None
         self.edges = []
@@ -305,17 +312,18 @@ def crossing_factors(pattern, rng):
         raise ValueError(f"unknown crossing pattern {pattern}")
 
 
-def jitter_edges(edges, origin_ps, jitter_ps, rng, keep=(), pattern=None, tied=()):
+def jitter_edges(edges, origin_ps, jitter_ps, rng, keep=(), pattern=None, tied=(), rate=1.0):
     """Clock offsets to absolute ps, each crossing moved by up to jitter_ps.
 
     With a pattern every crossing moves by exactly jitter_ps, early or late
     as the pattern gives, and the crossings listed in tied all take the
-    displacement of the first of them."""
+    displacement of the first of them. A rate other than 1 stretches the
+    offsets as a sender off the nominal bit rate does."""
     timed = []
     factors = crossing_factors(pattern, rng) if pattern else None
     tied_shift = None
     for k, (clocks, level) in enumerate(edges):
-        t = origin_ps + clocks * PERIOD_PS
+        t = origin_ps + round(clocks * PERIOD_PS / rate)
         inner = 0 < k < len(edges) - 1
         if factors is not None and inner:
             shift = next(factors) * jitter_ps

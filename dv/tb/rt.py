@@ -98,6 +98,8 @@ class Reply:
     jitter_ps: int = 0
     jitter_pattern: str = None
     unsolicited: bool = False
+    # bit rate against nominal, 1.001 for a sender 0.1 % fast
+    rate: float = 1.0
 
 
 class Behaviour:
@@ -195,6 +197,12 @@ class Sent:
     mid_cycle: int
     words: list
     kind: str
+    # pin cycle of every word's S, kept for a sender off the nominal bit rate
+    mid_cycles: list = None
+
+    def word_mid(self, k):
+        """Pin cycle of the S of word k of the response."""
+        return self.mid_cycles[k] if self.mid_cycles else self.mid_cycle + WORD * k
 
 
 class Terminal:
@@ -358,7 +366,8 @@ class RtSet:
         self.send_at_line_mid(response, mid_pin_ps - self.delay_ps)
 
     def send_at_line_mid(self, response, mid_ps):
-        start_ps = mid_ps - SYNC_HALF * PERIOD_PS
+        rate = response.reply.rate
+        start_ps = mid_ps - round(SYNC_HALF * PERIOD_PS / rate)
         if start_ps <= cocotb.utils.get_sim_time("step"):
             self.problems.append(f"RT {response.rt}: response time too short to answer")
             return
@@ -372,13 +381,21 @@ class RtSet:
             timed = self.patterned(edges, start_ps, reply)
             mid_ps = dict(zip([offset for offset, _ in edges], [t for t, _ in timed])).get(SYNC_HALF, mid_ps)
         else:
-            timed = jitter_edges(edges, start_ps, reply.jitter_ps, self.random, keep={1})
+            timed = jitter_edges(edges, start_ps, reply.jitter_ps, self.random, keep={1}, rate=rate)
         driver = self.junk[response.bus] if response.junk else self.drivers[response.bus]
         if not response.junk:
             self.own_starts[response.bus][timed[0][0]] = response
+        mid_cycles = None
+        if rate != 1.0:
+            self.bench.lines[response.bus].rates[timed[0][0]] = rate
+            times = dict(zip([offset for offset, _ in edges], [t for t, _ in timed]))
+            mids = [times.get(SYNC_HALF + k * WORD) for k in range(len(response.words))]
+            if not response.junk and None not in mids:
+                mid_cycles = [self.timebase.cycle(t + self.delay_ps) for t in mids]
         pin_mid = self.timebase.cycle(mid_ps + self.delay_ps)
         self.terminals[response.rt].sent.append(
-            Sent(response.rt, response.bus, pin_mid, [w[1] for w in response.words], response.reply.kind))
+            Sent(response.rt, response.bus, pin_mid, [w[1] for w in response.words], response.reply.kind,
+                 mid_cycles))
         cocotb.start_soon(driver.play(timed))
 
     def patterned(self, edges, start_ps, reply):
@@ -393,11 +410,11 @@ class RtSet:
         offsets = {offset: k for k, (offset, _) in enumerate(edges)}
         mids = [offsets[offset] for offset in range(SYNC_HALF, edges[-1][0], WORD) if offset in offsets]
         timed = jitter_edges(edges, start_ps, reply.jitter_ps, self.random, pattern=reply.jitter_pattern,
-                             tied=set(mids))
+                             tied=set(mids), rate=reply.rate)
         if not mids:
             return timed
         first = mids[0]
-        shift = timed[first][0] - (start_ps + edges[first][0] * PERIOD_PS)
+        shift = timed[first][0] - (start_ps + round(edges[first][0] * PERIOD_PS / reply.rate))
         quarter = PERIOD_PS // 4
         rest = shift - round(shift / PERIOD_PS) * PERIOD_PS
         back = shift - max(-quarter, min(quarter, rest))

@@ -278,6 +278,6 @@ class Scenario:
                 checker.equal(value, word, f"descriptor {index}: received word {k} in row 0x{row:x}")
                 if desc.tag_words:
                     tag = seen >> 16
-                    mid = sent[0].mid_cycle + 1280 * (k + 1)
+                    mid = sent[0].word_mid(k + 1)
                     checker.expect(abs(((tag - mid) + 0x8000 & 0xFFFF) - 0x8000) <= 1,
                                    f"descriptor {index}: tag of word {k} 0x{tag:04x}, S 0x{mid & 0xFFFF:04x}")
