@@ -8,7 +8,7 @@ RT_TB_RUN = $(if $(SIM_RUN),$(SIM_RUN),tools/cocotb-run.sh)
 # the random start state of the bus controller's runs, applied to this block
 RT_TB_SIM_ARGS = $(subst ep_bc,ep_rt,$(SIM_RANDOM_INIT_ARGS))
 RT_TB_PATH := $(CURDIR)/dv/rt/tb:$(CURDIR)/dv/rt/tests
-RT_TB_MODULES := receive transmit
+RT_TB_MODULES := receive transmit mode legality rtrt supersede timing host reset jitter
 RT_TB_TARGETS := $(foreach module,$(RT_TB_MODULES),test-rt-$(module))
 
 RT_TEST_TARGETS += $(RT_TB_TARGETS)
@@ -32,5 +32,5 @@ $(foreach module,$(RT_TB_MODULES),$(eval $(call RT_TB_RULE,$(module))))
 
 # every bit of the illegal-command table against the model, outside CI
 rt-illegal-sweep:
-	PYTHONPATH=$(RT_TB_PATH) RT_SWEEP=all $(RT_TB_RUN) $(RT_TB_BUILD)/illegal_sweep $(RT_TB_TOP) \
-	  test_rt_illegal_sweep $(RT_TB_SEED) $(RT_TB_FILELIST) $(RT_TB_SIM_ARGS)
+	PYTHONPATH=$(RT_TB_PATH) RT_SWEEP=all COCOTB_TEST_FILTER=every_table_bit $(RT_TB_RUN) \
+	  $(RT_TB_BUILD)/illegal_sweep $(RT_TB_TOP) test_rt_legality $(RT_TB_SEED) $(RT_TB_FILELIST) $(RT_TB_SIM_ARGS)

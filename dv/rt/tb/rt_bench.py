@@ -1,13 +1,13 @@
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import RisingEdge, Timer
 
-from axi import OKAY, SLVERR, AxiLite, Backpressure
-from bus import PERIOD_PS, LineMonitor, TimeBase, now_ps
+from axi import OKAY, AxiLite, Backpressure
+from bus import PERIOD_PS, LineMonitor, TimeBase
 from rt_buffers import Config
 from rt_bus import BusController, PinMonitor, Source, TransmittingRt
-from rt_model import COMMAND_SYNC, OUTCOME_NAMES, RtModel, unpack_entry
+from rt_model import COMMAND_SYNC, OUTCOME_NAMES, Call, Cmd, RtModel, RxWord, unpack_entry
 from rt_regs import REGS, TABLE_BYTE, desc_byte, ram
 
 ENTRY_FIELDS = ("tag", "status", "command", "second", "data_addr", "words", "outcome", "bus", "broadcast")
@@ -71,6 +71,7 @@ class RtBench:
         self.touched = set()
         self.straps = 5
         self.started = False
+        self.state_mask = (1 << 64) - 1
 
     # bring-up
 
@@ -91,10 +92,17 @@ class RtBench:
         self.dut.rst_n.value = 0
         await self.cycles(cycles)
         self.dut.rst_n.value = 1
+        self.forget()
+        await self.cycles(3)
+
+    def forget(self):
+        """After a reset of the block: the model restarts and the round's
+        traffic and pin records are dropped."""
         self.model.reset()
         self.replies_done = self.ends_done = self.entries_done = self.sync_done = 0
         self.events = []
-        await self.cycles(3)
+        self.pins.clear()
+        self.sync_seen.clear()
 
     async def wait_ready(self, limit=400):
         """Poll STATUS until the post-reset pass has finished."""
@@ -224,9 +232,24 @@ class RtBench:
         await self.write(REGS.RegIrqMask, mask)
         self.model.irq_mask = mask
 
-    async def set_lock(self, mask):
+    async def set_lock(self, mask, in_traffic=False):
+        """A LOCK write; in traffic the model takes it at its response, among
+        the round's words."""
         await self.write(REGS.RegLock, mask)
-        self.model.buffers.set_locks(mask)
+        self.host_action(lambda: self.model.buffers.set_locks(mask), in_traffic)
+
+    async def clear_irq(self, mask, in_traffic=False):
+        await self.write(REGS.RegIrqStatus, mask)
+
+        def clear():
+            self.model.irq_status &= ~mask
+        self.host_action(clear, in_traffic)
+
+    def host_action(self, action, in_traffic):
+        if in_traffic:
+            self.events.append(Call(self.now(), action))
+        else:
+            action()
 
     async def set_log(self, base=None, size=None):
         if base is not None:
@@ -255,11 +278,22 @@ class RtBench:
     def soon(self, clocks=1500):
         return self.now() + clocks
 
+    def play(self, items, s=None, gap=2500):
+        """Send (bus, words) items one after another, each given the time of
+        its longest reply; returns where the round may go on."""
+        s = self.soon() if s is None else s
+        for bus, words in items:
+            self.send(self.bc.send(bus, words, s))
+            reply = Cmd(words[0].data).words_out() + 1 if words[0].sync == COMMAND_SYNC else 1
+            s += 1280 * (len(words) + reply) + 768 + gap
+        return s
+
     async def settle(self, margin=2500):
         """Run the model over the round's traffic and wait until the block
         must be done with it and the lines are quiet."""
         self.model.run(self.events)
-        last = max([e.s + 1280 if hasattr(e, "s") else e.end for e in self.events] + [self.now()])
+        last = max([e.s + 1280 if isinstance(e, RxWord) else getattr(e, "end", e.delivery) for e in self.events]
+                   + [self.now()])
         for reply in self.model.replies[self.replies_done:]:
             last = max(last, reply.end + 400)
         for end in self.model.ends[self.ends_done:]:
@@ -348,8 +382,8 @@ class RtBench:
         check.equal(len(self.sync_seen), len(pulses), "sync_o pulses")
         self.sync_seen.clear()
         for transmit, subaddress in sorted(self.touched):
-            row = await self.ram_read64(desc_byte(transmit, subaddress) + 8)
-            check.equal(row, model.buffers.state_row(transmit, subaddress),
+            row = await self.ram_read64(desc_byte(transmit, subaddress) + 8) & self.state_mask
+            check.equal(row, model.buffers.state_row(transmit, subaddress) & self.state_mask,
                         f"state row of {'transmit' if transmit else 'receive'} subaddress {subaddress}")
         if consume_log and model.log_wr != model.log_rd:
             await self.write(REGS.RegLogRdIndex, model.log_wr)
@@ -376,6 +410,10 @@ class RtBench:
         self.checker.equal(seen, list(names), f"{what}: model outcomes")
 
     def finish(self):
+        """Log the model's cover points reached by the test, then fail on
+        any mismatch."""
+        cover = self.model.cover
+        self.dut._log.info("cover: " + ", ".join(f"{name} {cover[name]}" for name in sorted(cover)))
         self.checker.check()
 
 
@@ -398,12 +436,3 @@ async def open_bench(dut, address=5, broadcast=True, dbc=False, resp_delay=None)
         await bench.set_resp_delay(resp_delay)
     await bench.set_ctrl(True, broadcast, dbc)
     return bench
-
-
-def contiguous(s, k):
-    """S of word k after a word whose S is s, with no gap."""
-    return s + 1280 * k
-
-
-def is_status(word):
-    return word[0] == COMMAND_SYNC

@@ -1,4 +1,4 @@
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 from rt_regs import DESC_BYTES, RAM_WORDS
 
@@ -90,6 +90,7 @@ class Transfer:
     addresses: list
     words_done: int = 0
     other_buffer: int = 0
+    unlocked: bool = False
 
     @property
     def data_addr(self):
@@ -109,10 +110,12 @@ class Buffers:
         self.ram = ram
         self.states = {}
         self.locks = 0
+        self.active = None
 
     def reset(self):
         self.states = {}
         self.locks = 0
+        self.active = None
 
     @staticmethod
     def index(transmit, subaddress):
@@ -151,7 +154,9 @@ class Buffers:
             addresses = [(base + k) & ADDR_MASK for k in range(count)]
         else:
             addresses = [(config.buffer0 + k) & ADDR_MASK for k in range(count)]
-        return Transfer(bool(transmit), subaddress, count, tag, config, addresses, other_buffer=other)
+        transfer = Transfer(bool(transmit), subaddress, count, tag, config, addresses, other_buffer=other)
+        self.active = transfer
+        return transfer
 
     def store(self, transfer, k, value):
         if transfer.config.mode == PING_PONG and k == 0:
@@ -168,11 +173,16 @@ class Buffers:
         return [self.ram.word(a) for a in transfer.addresses]
 
     def end(self, transfer, commit):
-        if not commit:
-            return
+        self.active = None
         config = transfer.config
         state = self.state(transfer.transmit, transfer.subaddress)
         mode = config.mode if config.mode != RESERVED else SINGLE
+        if not commit:
+            # an unlock during the message flips at its end only if no word was written
+            if transfer.unlocked and state.fresh:
+                state.current ^= 1
+                state.fresh = False
+            return
         if mode == CIRCULAR:
             size = 1 << config.ring_log2
             total = state.ring_pointer + transfer.count
@@ -192,8 +202,13 @@ class Buffers:
         mask &= 0x7FFFFFFE
         released = self.locks & ~mask
         self.locks = mask
+        active = self.active
         for subaddress in range(1, 31):
             if released >> subaddress & 1:
+                if (active is not None and not active.transmit and active.subaddress == subaddress
+                        and active.config.mode == PING_PONG):
+                    active.unlocked = True
+                    continue
                 state = self.state(False, subaddress)
                 if state.fresh:
                     state.current ^= 1

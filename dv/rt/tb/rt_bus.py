@@ -3,8 +3,8 @@ from dataclasses import dataclass
 
 import cocotb
 
-from bus import (COMMAND, DATA, HIGH, IDLE, LOW, PERIOD_PS, SYNC_HALF, WORD, LineDriver, LineMonitor,
-                 jitter_edges, noise_burst, segments_to_edges, word_segments)
+from bus import (COMMAND, DATA, HIGH, IDLE, PERIOD_PS, SYNC_HALF, WORD, LineDriver, LineMonitor, jitter_edges,
+                 noise_burst, segments_to_edges, word_segments)
 from rt_model import Activity, RxWord, command_word
 
 NOMINAL_SYNC = 96

@@ -1,3 +1,4 @@
+from collections import Counter
 from dataclasses import dataclass, field
 
 from rt import Command
@@ -128,6 +129,17 @@ class Activity:
 
 
 @dataclass
+class Call:
+    """A host action that the model takes at a given time among the words."""
+    time: int
+    action: object
+
+    @property
+    def delivery(self):
+        return self.time
+
+
+@dataclass
 class Reply:
     """A transmission the block must make."""
     bus: int
@@ -211,6 +223,7 @@ class RtModel:
     def __init__(self):
         self.ram = Ram()
         self.buffers = Buffers(self.ram)
+        self.cover = Counter()
         self.reset()
 
     def reset(self):
@@ -245,19 +258,20 @@ class RtModel:
         self.sync_pulses = []
         self.buffers.reset()
         self.msg = None
+        self.pending = []
         self.replies = []
         self.ends = []
         self.entries = []
 
     # host side
 
-    def set_ctrl(self, value, straps=None):
+    def set_ctrl(self, value, straps=None, time=None):
         enable = bool(value & 1)
         if enable and not self.enable and straps is not None:
             self.address = straps
             self.address_valid = True
         if not enable and self.msg is not None:
-            self.finish(DISABLED, self.msg.tag)
+            self.finish(DISABLED, time or self.msg.tag, cut=time)
         self.enable = enable
         self.broadcast_enable = bool(value & 2)
         self.dbc_accept = bool(value & 4)
@@ -304,15 +318,25 @@ class RtModel:
         rt = word.data >> 11
         return rt == self.address or (rt == BROADCAST and self.broadcast_enable)
 
-    def run(self, events):
-        """Feed one batch of decoder words and line activity, in time order."""
-        for event in sorted(events, key=lambda e: e.delivery):
+    def run(self, events, until=1 << 62):
+        """Feed one batch of decoder words, line activity and host actions,
+        in time order, and run on to `until`."""
+        self.pending = sorted(events, key=lambda e: e.delivery)
+        while self.pending:
+            event = self.pending[0]
             self.advance(event.delivery)
+            self.pending.pop(0)
             if isinstance(event, Activity):
                 self.activity(event)
+            elif isinstance(event, Call):
+                event.action()
             else:
                 self.word(event)
-        self.advance(1 << 62)
+        self.advance(until)
+
+    def sync_before(self, bus, time):
+        """A word still to be delivered on `bus` whose sync starts before `time`."""
+        return any(isinstance(e, RxWord) and e.bus == bus and e.s - MID_SYNC < time for e in self.pending)
 
     def advance(self, time):
         msg = self.msg
@@ -321,7 +345,8 @@ class RtModel:
                 self.finish(WORD_COUNT, msg.next_s - MID_SYNC)
             elif msg.phase == "status" and time > msg.q + DELIVERY:
                 self.finish(NO_STATUS, msg.q)
-            elif msg.phase == "wait" and time >= self.reply_start(msg):
+            elif (msg.phase == "wait" and time >= self.reply_start(msg)
+                  and not self.sync_before(msg.bus, self.reply_start(msg))):
                 self.start_reply(msg)
             elif msg.phase == "tx" and time >= msg.reply.end:
                 self.finish(self.valid_outcome(msg), msg.reply.end)
@@ -345,6 +370,10 @@ class RtModel:
         mine = self.for_me(word)
         if msg is not None and word.bus != msg.bus:
             if mine:
+                phase = msg.phase
+                if phase == "tx":
+                    phase = "tx_status" if word.delivery < msg.reply.start + WORD else "tx_data"
+                self.cover[f"supersede.{phase}"] += 1
                 self.finish(SUPERSEDED, word.delivery, cut=word.delivery)
                 self.command(word)
             return
@@ -375,6 +404,7 @@ class RtModel:
         rtrt_second = (word.valid and word.sync == COMMAND_SYNC and other.transmit and not other.is_mode
                        and other.rt not in (self.address, BROADCAST))
         if k == 0 and not msg.second and not cmd.is_mode and not cmd.transmit and rtrt_second:
+            self.cover["rtrt.receive_broadcast" if cmd.broadcast else "rtrt.receive"] += 1
             msg.second = word.data
             msg.phase = "status"
             msg.q = word.s + SYNC_TO_PARITY + msg.rtrt_timeout
@@ -382,6 +412,7 @@ class RtModel:
         if (k == 0 and mine and cmd.broadcast and not cmd.is_mode and not cmd.transmit
                 and other.rt == self.address and other.transmit):
             self.drop_for_sender(msg)
+            self.cover["rtrt.sender_of_broadcast"] += 1
             self.command(word, sender_of_broadcast=True)
             return
         if mine:
@@ -435,6 +466,13 @@ class RtModel:
         if cmd.broadcast:
             self.bcr = True
         msg.shutdown = self.shutdown[word.bus]
+        form = "broadcast" if cmd.broadcast else "own"
+        if cmd.is_mode:
+            self.cover[f"mode.{cmd.field}.{'tx' if cmd.transmit else 'rx'}.{form}"] += 1
+        else:
+            self.cover[f"subaddress.{'tx' if cmd.transmit else 'rx'}.{form}"] += 1
+        if not legal:
+            self.cover["illegal.forbidden" if cmd.forbidden() else "illegal.table"] += 1
         if legal and not cmd.is_mode and not busy:
             msg.transfer = self.buffers.start(cmd.transmit, cmd.subaddress, cmd.count, word.s)
         msg.expected = cmd.words_in()
@@ -558,6 +596,7 @@ class RtModel:
         if outcome in VALID_ENDS and outcome != BUSY and cmd.is_mode and msg.legal:
             self.mode_effect(msg)
         self.ends.append(end)
+        self.cover[f"outcome.{OUTCOME_NAMES[outcome]}"] += 1
         counter = COUNTER_OF.get(outcome)
         if counter is not None:
             self.counters[counter] = min(self.counters[counter] + 1, 0xFFFFFFFF)

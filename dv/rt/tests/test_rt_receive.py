@@ -14,7 +14,8 @@ def words_of(rng, count):
 
 async def prepare(bench, subaddress, config, span=64):
     await bench.descriptor(0, subaddress, config)
-    for base in {config.buffer0, config.buffer1}:
+    bases = {config.buffer0, config.buffer1} if config.mode == PING_PONG else {config.buffer0}
+    for base in sorted(bases):
         await bench.write_words(base, [0xDEAD] * span)
     bench.touched.add((0, subaddress))
 

@@ -15,7 +15,8 @@ def words_of(rng, count):
 async def prepare(bench, subaddress, config, values=None, span=32):
     await bench.descriptor(1, subaddress, config)
     rng = bench.random
-    for base in sorted({config.buffer0, config.buffer1}):
+    bases = {config.buffer0, config.buffer1} if config.mode == PING_PONG else {config.buffer0}
+    for base in sorted(bases):
         await bench.write_words(base, values or words_of(rng, span))
     bench.touched.add((1, subaddress))
 

@@ -1,0 +1,286 @@
+Remote terminal test plan
+=========================
+
+The remote terminal ``ep_rt`` is verified at its ports, against its
+interface specification. The cocotb tests in ``dv/rt/tests`` drive the
+testbench top ``tb_ep_rt``, which holds one ``ep_rt`` behind a transceiver
+delay of 50 ns on each bus. The tests play the host on the AXI4-Lite port,
+a bus controller and a transmitting RT on both buses, and noise. Every word
+that the block must receive is also fed to the Python transaction model in
+``dv/rt/tb``, which gives the expected replies, message ends, log entries,
+counters, registers, state rows and buffer contents. The block starts from a
+random two-state value in every flop and the RAM, and the concurrent
+assertions of the testbench top check the pin rules from the first reset on.
+
+Testbench
+---------
+
+============================ =============================================================
+File                         Contents
+============================ =============================================================
+``tb_ep_rt.sv``              clock, chip time, the block, the lines of both buses with the
+                             transceiver delay, and the pin assertions (one transmitter at
+                             a time, idle and driven pin levels, inhibit in reset)
+``rt_model.py``              message model: commands for this RT, legality, RT-RT, the
+                             sender of a broadcast RT-RT, superseding commands, replies and
+                             their timing, status word, mode codes, busy, shutdown, the
+                             outcome of each end, log entries, counters and interrupts
+``rt_buffers.py``            buffer model: descriptors, single, ping-pong and circular
+                             addresses, commit, lock and swap, state rows, and the RAM image
+``rt_bus.py``                the bus controller, the transmitting RT and the noise source,
+                             each able to put any word on either line with bad parity, a
+                             Manchester error, a short bit count, a wrong or broken sync
+                             or a gap, at an exact pin time and with jitter; the monitor
+                             that decodes both transmit pins
+``rt_bench.py``              bring-up, host access, and the comparison of each round of
+                             traffic with the model
+============================ =============================================================
+
+A test runs in rounds. It configures the block and the model, schedules the
+words of the round with the ``S`` of each word given in clocks, waits until
+the lines are quiet, and then compares the transmissions at the pins (words,
+bus, start within one clock of ``P + RESP_DELAY - 96``), the log entries, the
+counters, ``LAST_COMMAND``, ``LAST_STATUS``, ``STATUS``, ``SYNC_DATA``,
+``SYNC_TAG``, ``SELECTED_WORD``, ``IRQ_STATUS``, ``irq_o``, the ``sync_o``
+pulses and the state rows of the descriptors in use with the model. Each test
+also states the outcomes it means to provoke, so that a fault of the model
+cannot hide a missing case.
+
+The cover points are the model's counts of what the traffic reached, logged
+at the end of every test: ``outcome.NAME`` for each outcome, ``mode.CODE.DIR.FORM``
+for each mode code with T/R (``rx``, ``tx``) and form (``own``,
+``broadcast``), ``subaddress.DIR.FORM``, ``illegal.forbidden`` and
+``illegal.table``, ``rtrt.receive``, ``rtrt.receive_broadcast`` and
+``rtrt.sender_of_broadcast``, and ``supersede.PHASE`` for the phases ``rx``,
+``wait``, ``status``, ``tx_status`` and ``tx_data``.
+
+Messages and buffers
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - receive of 1 to 32 words into single buffers on both buses, with and
+       without ``log_success``
+     - ``test_rt_receive.receive_every_count_single``
+     - ``subaddress.rx.own``, ``outcome.OK``
+   * - broadcast receive stored without reply, BCR shown by transmit status
+       word, ignored while ``BCAST_ENABLE`` is clear
+     - ``test_rt_receive.receive_broadcast_then_status``
+     - ``subaddress.rx.broadcast``
+   * - command words with bad parity, a Manchester error, a data sync, a
+       broken sync, another address, and while ``ENABLE`` is clear
+     - ``test_rt_receive.receive_ignored_words``
+     - none counted (no message starts)
+   * - ping-pong receive with lock, a message that fails after writing part
+       of the other buffer while locked, and unlock
+     - ``test_rt_receive.receive_ping_pong_lock``
+     - ``outcome.DATA_ERROR``
+   * - circular receive wrapped more than twice, wrap count and data
+       addresses
+     - ``test_rt_receive.receive_circular_wraps``
+     - ``subaddress.rx.own``
+   * - transmit of 1 to 32 words from single buffers on both buses
+     - ``test_rt_transmit.transmit_every_count_single``
+     - ``subaddress.tx.own``
+   * - ping-pong transmit with host swaps between messages
+     - ``test_rt_transmit.transmit_ping_pong_swap``
+     - ``subaddress.tx.own``
+   * - circular transmit that wraps
+     - ``test_rt_transmit.transmit_circular``
+     - ``subaddress.tx.own``
+   * - an extra data word at the reply start with ``RESP_DELAY`` of 320, 384
+       and 768, a command for this RT in its place, and a data word after a
+       mode code without data
+     - ``test_rt_transmit.extra_word_at_reply_start``
+     - ``outcome.WORD_COUNT``
+   * - noise that forms no sync between ``P`` and the reply start
+     - ``test_rt_transmit.late_reply_after_noise``
+     - ``outcome.LATE_REPLY``
+   * - host reads of a ping-pong current buffer, a transmit buffer and the
+       registers while messages run on both buses
+     - ``test_rt_host.host_reads_while_traffic_runs``
+     - ``subaddress.rx.own``, ``subaddress.tx.own``
+
+Errors, legality and mode codes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - every receive row of the error table on both buses: parity,
+       Manchester and bit-count errors, a command sync for another RT, a
+       command for this RT in place of a data word, too few and too many
+       words, a gap, no data word at all
+     - ``test_rt_receive.receive_error_table``
+     - ``outcome.DATA_ERROR``, ``outcome.WORD_COUNT``
+   * - every form that the standard forbids, with an empty table
+     - ``test_rt_legality.forbidden_forms``
+     - ``illegal.forbidden``
+   * - a random sample of 48 table bits and the bits of every mode code,
+       own and broadcast, on subaddresses 0 and 31
+     - ``test_rt_legality.table_sample_and_every_mode_code``
+     - ``illegal.table``
+   * - a table write answered before the command applies to it
+     - ``test_rt_legality.table_write_applies_to_next_command``
+     - ``illegal.table``
+   * - all 4,096 table bits, outside CI (``make rt-illegal-sweep``)
+     - ``test_rt_legality.every_table_bit``
+     - ``illegal.table``
+   * - every mode code with T/R set and clear, own and broadcast, on
+       subaddress 0 or 31, on either bus
+     - ``test_rt_mode.mode_codes_every_form``
+     - ``mode.CODE.DIR.FORM``, all 128
+   * - transmit status word and transmit last command after a good, an
+       errored, a broadcast and an illegal message
+     - ``test_rt_mode.mode_status_and_last_command``
+     - ``mode.2.tx.own``, ``mode.18.tx.own``
+   * - synchronize with and without data, vector, BIT and selected words,
+       own and broadcast
+     - ``test_rt_mode.mode_synchronize_and_data_words``
+     - ``mode.1.tx.broadcast``, ``mode.17.rx.broadcast``
+   * - inhibit and override of the terminal flag, dynamic bus control with
+       ``DBC_ACCEPT`` clear and set
+     - ``test_rt_mode.mode_terminal_flag_and_bus_control``
+     - ``mode.0.tx.own``, ``mode.6.tx.broadcast``
+   * - reset remote terminal among receive and transmit messages on both
+       buses, own and broadcast
+     - ``test_rt_mode.mode_reset_remote_terminal_mid_traffic``
+     - ``mode.8.tx.own``, ``mode.8.tx.broadcast``
+   * - busy with subaddress, broadcast and mode code messages
+     - ``test_rt_host.busy_and_mode_codes``
+     - ``outcome.BUSY``
+   * - transmitter shutdown, a receive, a transmit and a mode code on the
+       shut-down bus, and the override, own and broadcast, for both buses
+     - ``test_rt_host.shutdown_and_override``
+     - ``outcome.SHUTDOWN``, ``mode.4.tx.broadcast``, ``mode.5.tx.own``
+
+RT-RT and superseding commands
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - RT-RT receive of 1 to 32 words, own and broadcast, the transmitting
+       RT answering 4 to 40 µs after ``P2``
+     - ``test_rt_rtrt.rtrt_receive_good``
+     - ``rtrt.receive``, ``rtrt.receive_broadcast``
+   * - a transmitting RT that is silent, wrongly addressed, busy, in error,
+       of data sync or bad parity, or whose data words are bad, gapped,
+       short or long
+     - ``test_rt_rtrt.rtrt_sender_faults``
+     - ``outcome.NO_STATUS``, ``outcome.BAD_STATUS``
+   * - the transmitting RT's status at ``Q`` and at ``Q + 1`` for
+       ``RTRT_TIMEOUT`` from 256 to 8191
+     - ``test_rt_rtrt.rtrt_decision_at_q``
+     - ``outcome.NO_STATUS``
+   * - broadcast RT-RT with this RT as sender, then transmit status word;
+       a receive to another RT ahead of a transmit to this RT
+     - ``test_rt_rtrt.broadcast_rtrt_as_sender``
+     - ``rtrt.sender_of_broadcast``
+   * - a second command to this RT, to 31, to a mode code and a receive
+       command after a receive command
+     - ``test_rt_rtrt.rtrt_status_of_sender_not_a_command``
+     - ``outcome.WORD_COUNT``, ``outcome.DATA_ERROR``
+   * - a command for this RT on the other bus while receiving, waiting to
+       reply, waiting for the transmitting RT and transmitting the status
+       or a data word
+     - ``test_rt_supersede.supersede_every_phase``
+     - ``supersede.rx``, ``supersede.wait``, ``supersede.status``,
+       ``supersede.tx_status``, ``supersede.tx_data``
+   * - commands for this RT from both decoders in one cycle
+     - ``test_rt_supersede.supersede_both_buses_same_cycle``
+     - ``outcome.SUPERSEDED``
+   * - the abort swept over the status word and every data word of a reply
+     - ``test_rt_supersede.supersede_abort_clocks``
+     - ``supersede.tx_status``, ``supersede.tx_data``
+
+Host, reset and straps
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - reset values, read-write masks, range checks, read-only registers,
+       strobes, unlisted offsets, both windows, refused state-row writes
+     - ``test_rt_host.registers_reset_and_access``
+     - none
+   * - counters of every class and their clear, the ``LOG`` and
+       ``OVERFLOW`` causes, the mask and ``irq_o``, a full log
+     - ``test_rt_host.counters_interrupts_and_log``
+     - ``outcome.ILLEGAL``, ``outcome.DATA_ERROR``
+   * - ``ENABLE`` cleared during a reply, and commands while it is clear
+     - ``test_rt_host.enable_cleared_mid_message``
+     - ``outcome.DISABLED``
+   * - straps changing during reset and before ``ENABLE``, and commands to
+       the old, live and latched addresses
+     - ``test_rt_reset.straps_change_before_enable``
+     - ``mode.2.tx.own``
+   * - ``ENABLE`` refused for even strap parity, address 31 and during the
+       post-reset pass
+     - ``test_rt_reset.refused_straps``
+     - none
+   * - ``rst_ni`` during a reply, registers, RAM and state rows after it, and
+       the first ping-pong message after ``ENABLE``
+     - ``test_rt_reset.reset_in_mid_message``
+     - ``subaddress.rx.own``
+   * - a write and a read from the first cycle after reset, and ``ENABLE``
+       in that cycle
+     - ``test_rt_reset.access_in_first_cycle_after_reset``
+     - none
+
+Measurements
+------------
+
+Each measurement is printed by its test as one line that starts with
+``RESULT``, and the test fails when the target is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Measurement
+     - Test
+     - Target
+   * - ``R - P`` against ``RESP_DELAY`` from 320 to 768 for eight command
+       forms
+     - ``test_rt_timing.response_time_sweep``
+     - within one clock
+   * - clocks from the superseding word leaving the other bus's decoder to
+       idle pins
+     - ``test_rt_supersede.supersede_abort_clocks``
+     - at most two
+   * - RT-RT decision at ``Q`` and ``Q + 1``
+     - ``test_rt_rtrt.rtrt_decision_at_q``
+     - exact to one clock
+   * - words with every zero crossing moved by up to 120 ns
+     - ``test_rt_jitter.jitter_receive``
+     - no word error
+
+The delivery cycle of the superseding word is read at ``word_valid_o`` of
+the block's decoder through the hierarchy, for that measurement only.
+
+Running
+-------
+
+``make test-rt-<module>`` runs one module in ``build/rt_tb/<module>``, and
+``make test`` runs them all in parallel with the bus controller's. ``SEED``
+sets the random start state and the tests' random choices.
+``make rt-illegal-sweep`` runs the sweep of all table bits, which is not
+part of CI.
