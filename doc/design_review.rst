@@ -306,3 +306,80 @@ the tags do not depend on the grid.
        such crossings is still misread, and the README lists it.
      - the ``random_sign_transitions`` pattern of ``test_dec_jitter`` (onsets and ends moved,
        a known failure with 105 word errors in 10,000)
+
+Remote terminal review
+----------------------
+
+The remote terminal's plan was reviewed before design work by a reviewer who
+had the requirements, the plan and the bus controller's architecture. The
+rows follow the same form as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - a locked ping-pong subaddress whose other buffer was partly
+       overwritten by a failed message became current at the unlock, and a
+       lock that met a decided commit could lock the buffer that was about
+       to stop being current
+     - serious
+     - ``fresh`` flag, cleared by the first word written and set only at a
+       valid end; current buffer and flag in flops with the state row as
+       mirror; the ``LOCK`` response waits for decided commits; an unlock
+       during a message is decided at its end
+     - ``test_rt_receive.receive_ping_pong_lock`` (failed message before
+       the unlock); the buffer ownership model for both cases. The lock
+       swept across every cycle of a commit has no top-level test yet.
+   * - R2
+     - the abort of a transmission by a command on the other bus came
+       after the table read and the form rules, five clocks or more after
+       the word left the decoder
+     - serious
+     - a supersede strobe from the command unit's first stage straight to
+       the message engine and the other encoder, with the look-up after it
+     - ``test_rt_supersede.supersede_abort_clocks`` (at most 2 clocks,
+       measured from the decoder's ``word_valid_o``),
+       ``test_rt_supersede.supersede_every_phase``
+   * - R3
+     - a broadcast receive followed by a transmit command to this RT ended
+       as a word count error with ME, a log entry and a count
+     - serious
+     - the broadcast receive of a broadcast RT-RT in which this RT sends is
+       dropped without BCR, ME, log entry or count
+     - ``test_rt_rtrt.broadcast_rtrt_as_sender``
+   * - R4
+     - straps latched as reset ended read as zero behind the reset
+       synchronizer, a parity error that kept the RT silent
+     - serious
+     - straps synchronized at all times and latched by the ``CTRL`` write
+       that sets ``ENABLE``; even parity or address 31 refuses that write
+     - ``test_rt_reset.straps_change_before_enable``,
+       ``test_rt_reset.refused_straps``
+   * - R5
+     - broadcast dynamic bus control was accepted by every RT
+     - serious
+     - one rule for broadcast forms: receive subaddress commands and mode
+       codes 1, 3 to 8, 17, 20 and 21; 0, 2, 16, 18, 19 and every
+       transmit subaddress command are forbidden as broadcast
+     - ``test_rt_mode.mode_codes_every_form``,
+       ``test_rt_legality.forbidden_forms``
+   * - R6
+     - circular mode was claimed free of torn reads without a reader index
+     - minor
+     - the torn-read invariant covers ping-pong only; the ring counts its
+       wraps and the log gives each message's data address
+     - ``test_rt_receive.receive_circular_wraps``,
+       ``test_rt_transmit.transmit_circular``
+   * - R7
+     - reset was said to clear ping-pong state that lived in the RAM
+     - minor
+     - the state is in flops cleared by reset; a post-reset pass rewrites
+       the state rows, and ``ENABLE`` is refused until it ends
+     - ``test_rt_reset.reset_in_mid_message``,
+       ``test_rt_reset.refused_straps``
