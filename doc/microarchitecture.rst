@@ -199,6 +199,18 @@ Encoder
 Decoder
 -------
 
+The decoder ``ep_mnch_dec`` places its input filter and its half-bit grid in
+modules of their own.
+
+======================== ======================================================
+Module                   Contents
+======================== ======================================================
+``ep_mnch_dec``          blanking, sync hunt and confirmation, decision hold,
+                         bit decision, word assembly and outputs
+``ep_mnch_dec_filter``   input synchronizers, glitch filter, crossing lag
+``ep_mnch_dec_grid``     half-bit grid, held crossing, half-bit majority
+======================== ======================================================
+
 * The decoder synchronizes ``rx_p_i`` and ``rx_n_i`` through ``ep_sync_2ff``.
 * ``sync_valid`` pulses when a valid sync is confirmed, with its type and its
   tag, the pin time of the mid-sync crossing.
@@ -216,6 +228,31 @@ Decoder
 
 Half-bit grid and bit decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ep_mnch_dec_grid`` keeps the grid, the held crossing and the majority. It
+sees the filtered line and the word sequence of ``ep_mnch_dec`` and returns
+the slot and the level of each half-bit.
+
+================== ===========================================================
+Port               Meaning
+================== ===========================================================
+``line_i``         filtered line level
+``lag_i``          clocks from the crossing on the line to its report
+``follow_i``       a crossing that steers the grid, in the data bits and the
+                   tail of a word
+``pinned_i``       mid-sync crossing of a contiguous word
+``found_i``        mid-sync crossing of a sync found between words
+``first_half_i``   length of the first sync half, for a found sync
+``data_i``         the word is in its data bits
+``data_next_i``    the word is in its data bits in the next cycle
+``blanked_i``      the own transmission blanks the input
+``slot_o``         current slot
+``clk_o``          whole clocks of the phase within the slot
+``window_end_o``   the majority window of the slot closes in this cycle
+``half_level_o``   majority level of the window, read with ``window_end_o``
+``resolve_o``      a held crossing is settled in this cycle
+``resolve_half_o`` first half-bit level of the held crossing's bit
+================== ===========================================================
 
 Bits are decided on a grid of half-bit slots, numbered from the start of the
 sync, whose phase is kept in sixteenths of a clock. A sync found on an idle or

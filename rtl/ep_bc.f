@@ -6,6 +6,7 @@ common/lib/ep_rst_sync.sv
 common/lib/ep_sram_2048x64.sv
 common/enc/ep_mnch_enc.sv
 common/dec/ep_mnch_dec_filter.sv
+common/dec/ep_mnch_dec_grid.sv
 common/dec/ep_mnch_dec.sv
 seq/ep_seq_pkg.sv
 seq/ep_seq_timer.sv

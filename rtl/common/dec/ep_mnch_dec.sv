@@ -31,28 +31,17 @@ module ep_mnch_dec
   localparam int unsigned EndWindowClks = HalfBitClks / 2;
   localparam int unsigned SyncToEndClks = SyncToParityClks + HalfBitClks;
 
-  // a found sync whose first half is this close to nominal moves the grid
-  // halfway between its two crossings, like a contiguous one
-  localparam int unsigned PinLowClks = MidSyncClks - HalfBitClks / 2;
-  localparam int unsigned PinHighClks = MidSyncClks + HalfBitClks / 2;
-
   // decision hold: a sync half lasts at most 111 clocks with full jitter
   localparam int unsigned JitterHalfMaxClks = 111;
   localparam int unsigned DecisionClks = DecConfirmDelay + JitterHalfMaxClks;
   localparam int unsigned HuntConfirmClks = 2 * ConfirmClks;
   localparam int unsigned CrossingConfirmClks = ConfirmClks - MaxCrossingLag;
 
-  // half-bit grid: a slot is one half-bit, numbered from the start of the
-  // sync, and the phase counts sixteenths of a clock
-  localparam int unsigned FracW = 4;
+  // half-bit slots, numbered from the start of the sync
   localparam int unsigned WordSlots = WordClks / HalfBitClks;
   localparam int unsigned SlotW = $clog2(WordSlots);
   localparam int unsigned ClkW = $clog2(HalfBitClks);
-  localparam int unsigned PhaseW = ClkW + FracW;
-  localparam int unsigned GridW = SlotW + PhaseW;
   localparam int unsigned RunW = SlotW + ClkW;
-  localparam int unsigned SyncOffsetW = PhaseW + 2;
-  localparam int unsigned SumW = 6;
   localparam int unsigned SecondW = $clog2(ConfirmClks + 1);
   localparam int unsigned LevelW = $clog2(FirstHalfMaxClks + MaxCrossingLag + 1);
   localparam int unsigned DecideW = $clog2(DecisionClks);
@@ -60,32 +49,14 @@ module ep_mnch_dec
   localparam int unsigned DataBits = 16;
   localparam int unsigned BitIndexW = $clog2(DataBits + 1);
   localparam int unsigned DataIndexW = $clog2(DataBits);
-  localparam logic [SlotW-1:0] MidSyncSlot = SlotW'(MidSyncClks / HalfBitClks);
   localparam logic [SlotW-1:0] FirstDataSlot = SlotW'(2 * MidSyncClks / HalfBitClks);
   localparam logic [SlotW-1:0] LastSlot = SlotW'(WordSlots - 1);
-  localparam logic [PhaseW-1:0] PhaseStep = PhaseW'(1 << FracW);
-  localparam logic signed [SyncOffsetW-1:0] SyncOffsetMax = SyncOffsetW'((HalfBitClks / 2 << FracW) - 1);
-  localparam logic signed [SyncOffsetW-1:0] SyncOffsetMin = -SyncOffsetW'(HalfBitClks / 2 << FracW);
-  localparam logic [PhaseW-1:0] HalfSlot = PhaseW'(HalfBitClks / 2 << FracW);
-
-  // each half-bit level is the majority of the samples in the middle half of its slot
-  localparam logic [ClkW-1:0] WindowFirstClk = ClkW'(HalfBitClks / 4);
-  localparam logic [ClkW-1:0] WindowEndClk = ClkW'(3 * HalfBitClks / 4);
-  localparam logic signed [SumW-1:0] SumMax = SumW'((1 << (SumW - 1)) - 1);
-  localparam logic signed [SumW-1:0] SumMin = -SumMax;
 
   // the blanking tail is counted from the pins, behind the input latency
   localparam int unsigned BlankLoad = DecBlankClks + DecInputLatency;
   localparam int unsigned BlankW = $clog2(BlankLoad + 1);
   localparam int unsigned EndLoad = SyncToEndClks + DecEndDelay - DecInputLatency - ConfirmClks;
   localparam int unsigned EndW = $clog2(EndLoad + 1);
-
-  typedef enum logic [1:0] {
-    LINE_IDLE = 2'b00,
-    LINE_LOW  = 2'b01,
-    LINE_HIGH = 2'b10,
-    LINE_BAD  = 2'b11
-  } line_e;
 
   typedef enum logic [2:0] {
     ST_LISTEN,
@@ -175,62 +146,12 @@ module ep_mnch_dec
   logic [DecideW-1:0] decide_d;
 
   // half-bit grid
-  logic [PhaseW-1:0] phase_q;
-  logic [PhaseW-1:0] phase_d;
-  logic [SlotW-1:0] slot_q;
-  logic [SlotW-1:0] slot_d;
+  logic [SlotW-1:0] slot;
   logic [ClkW-1:0] phase_clk;
-  logic [PhaseW-1:0] crossing_phase;
-  logic signed [SyncOffsetW-1:0] sync_offset;
-  logic signed [PhaseW-1:0] phase_error;
-  logic signed [PhaseW+1:0] error_wide;
-  logic signed [PhaseW+1:0] spread_wide;
-  logic signed [PhaseW+1:0] beyond_late;
-  logic signed [PhaseW+1:0] beyond_early;
-  logic signed [PhaseW-1:0] correction_d;
-  logic signed [PhaseW-1:0] correction_q;
-  logic [PhaseW-1:0] spread_q;
-  logic [PhaseW-1:0] spread_d;
-  logic [PhaseW-1:0] spread_next;
-  logic [PhaseW-1:0] found_spread;
-  logic [LevelW-1:0] first_half_error;
-  logic track;
-  logic crossing_wrapped;
-  logic late_mid;
-  logic [SlotW-1:0] crossing_slot;
-  logic [SlotW-1:0] mid_slot_q;
-  logic [SlotW-1:0] mid_slot_d;
-
-  // crossing held between two readings
-  localparam int unsigned DeferW = $clog2(HalfBitClks + 1);
-  logic defer_q;
-  logic defer_d;
-  logic defer_start;
-  logic defer_resolve;
-  logic defer_first;
-  logic [DeferW-1:0] defer_half_bit;
-  logic [DeferW-1:0] defer_age_q;
-  logic [DeferW-1:0] defer_age_d;
-  logic [PhaseW-1:0] defer_phase_q;
-  logic [SlotW-1:0] defer_slot_q;
-  line_e defer_level_q;
-  line_e defer_half;
-  logic [PhaseW:0] phase_base;
-  logic [PhaseW:0] phase_sum;
-  logic grid_carry;
-  logic grid_borrow;
-  logic found_pinned;
-  logic [GridW-1:0] found_grid;
-
-  // half-bit majority
-  logic decided_q;
-  logic decided_d;
-  logic in_window;
   logic window_end;
-  logic signed [SumW-1:0] level_sum_q;
-  logic signed [SumW-1:0] level_sum_d;
-  logic signed [SumW-1:0] level_step;
   line_e half_level;
+  logic held_resolve;
+  line_e held_half;
 
   // word being assembled
   chip_time_t tag_q;
@@ -300,8 +221,7 @@ module ep_mnch_dec
     end
   end
   assign crossing = line_change && signal;
-  assign phase_clk = phase_q[PhaseW-1:FracW];
-  assign first_clks = {slot_q, phase_clk};
+  assign first_clks = {slot, phase_clk};
   assign event_clks = first_clks - RunW'(line_lag);
 
   // length of every bus level, for the sync hunt
@@ -384,9 +304,9 @@ module ep_mnch_dec
           deliver = 1'b1;
           short_word = 1'b1;
           listen = 1'b1;
-        end else if (window_end && (slot_q >= FirstDataSlot)) begin
+        end else if (window_end && (slot >= FirstDataSlot)) begin
           sample = 1'b1;
-          if (slot_q == LastSlot) begin
+          if (slot == LastSlot) begin
             state_d = ST_TAIL;
           end
         end
@@ -399,7 +319,7 @@ module ep_mnch_dec
           listen  = 1'b1;
         end else begin
           grid_follow = crossing;
-          if (window_end && (slot_q == '0)) begin
+          if (window_end && (slot == '0)) begin
             if (signal) begin
               pending_d = 1'b1;
               state_d   = ST_FIRST;
@@ -472,200 +392,32 @@ module ep_mnch_dec
   assign hunt_margin = ReleaseW'(level_clks_q) + ReleaseW'(decide_q);
   assign second_margin = ReleaseW'(second_q) + ReleaseW'(decide_q);
 
-  // grid tracking
-  // the grid is kept in the middle of the spread of the crossings it has taken;
-  // the mid-sync crossing of a contiguous word counts as one more crossing,
-  // limited to half a slot
-  assign crossing_phase = phase_q - PhaseW'({line_lag, FracW'(0)});
-  assign sync_offset = SyncOffsetW'(phase_q) - SyncOffsetW'({line_lag, FracW'(0)})
-                     - ((slot_q == MidSyncSlot) ? SyncOffsetW'(0) : SyncOffsetW'(HalfBitClks << FracW));
-  assign track = (grid_follow && !defer_start) || sync_pinned || defer_resolve;
-
-  // a crossing belongs to the nearest grid point, except that one within a
-  // clock after the middle of a second half-bit is its late mid-bit crossing
-  // while that has not been seen; a bit without a mid-bit crossing is a
-  // Manchester error anyway, so this settles the tie where a run of early
-  // crossings meets a late one
-  assign crossing_wrapped = (phase_q < PhaseW'({line_lag, FracW'(0)}));
-  assign late_mid = grid_follow && (state_q == ST_DATA) && slot_q[0] && (mid_slot_q != slot_q)
-                  && !crossing_wrapped && (crossing_phase >= HalfSlot)
-                  && (crossing_phase < HalfSlot + PhaseStep);
-  assign crossing_slot = (crossing_phase[PhaseW-1] && !crossing_wrapped && !late_mid)
-                       ? slot_q + SlotW'(1) : slot_q;
-
-  // a crossing within half a clock of the middle of a bit's first half is the
-  // bit's late first crossing or its early mid-bit crossing, and either fits
-  // the crossings before it; it is held until the next crossing, which comes
-  // within a half-bit only after a first crossing, and a next crossing exactly
-  // a half-bit later leaves the choice to the held crossing's own place
-  assign defer_start = grid_follow && (state_q == ST_DATA) && !defer_q && !slot_q[0]
-                     && (slot_q >= FirstDataSlot) && !crossing_wrapped
-                     && (crossing_phase >= HalfSlot - PhaseStep / 2)
-                     && (crossing_phase < HalfSlot + PhaseStep / 2);
-  assign defer_half_bit = DeferW'(line_lag) + DeferW'(HalfBitClks);
-  assign defer_resolve = defer_q && (grid_follow || (defer_age_q > DeferW'(HalfBitClks)));
-  assign defer_first = grid_follow && ((defer_age_q < defer_half_bit)
-                     || ((defer_age_q == defer_half_bit) && !defer_phase_q[PhaseW-1]));
-
-  always_comb begin
-    defer_d = defer_q;
-    defer_age_d = (defer_age_q == '1) ? defer_age_q : defer_age_q + DeferW'(1);
-    if (defer_start) begin
-      defer_d = 1'b1;
-      defer_age_d = DeferW'(line_lag) + DeferW'(1);
-    end else if (defer_resolve || (state_q != ST_DATA) || (state_d != ST_DATA)) begin
-      defer_d = 1'b0;
-    end
-  end
-
-  // the first half of the held crossing's bit takes the level after it for a
-  // first crossing and the level before it for a mid-bit crossing
-  always_comb begin
-    defer_half = defer_level_q;
-    if (!defer_first) begin
-      defer_half = (defer_level_q == LINE_HIGH) ? LINE_LOW : LINE_HIGH;
-    end
-  end
-
-  always_comb begin
-    mid_slot_d = mid_slot_q;
-    if (sync_found) begin
-      mid_slot_d = '0;
-    end else if (defer_resolve) begin
-      mid_slot_d = defer_slot_q + SlotW'(1);
-    end else if (grid_follow && !defer_start && (state_q == ST_DATA) && crossing_slot[0]) begin
-      mid_slot_d = crossing_slot;
-    end
-  end
-
-  always_comb begin
-    phase_error = crossing_phase;
-    if (defer_resolve && defer_first) begin
-      phase_error = defer_phase_q[PhaseW-1] ? PhaseW'(SyncOffsetMax) : defer_phase_q;
-    end else if (defer_resolve) begin
-      phase_error = defer_phase_q[PhaseW-1] ? defer_phase_q : PhaseW'(SyncOffsetMin);
-    end else if (late_mid) begin
-      phase_error = PhaseW'(SyncOffsetMax);
-    end else if (sync_pinned) begin
-      if (sync_offset > SyncOffsetMax) begin
-        phase_error = PhaseW'(SyncOffsetMax);
-      end else if (sync_offset < SyncOffsetMin) begin
-        phase_error = PhaseW'(SyncOffsetMin);
-      end else begin
-        phase_error = PhaseW'(sync_offset);
-      end
-    end
-  end
-
-  // a crossing inside the spread leaves the grid; one outside it moves that
-  // edge of the spread out to itself and the grid by half the step; the spread
-  // shrinks by one phase step at every crossing, so drift and old runs fade
-  assign error_wide   = {{2{phase_error[PhaseW-1]}}, phase_error};
-  assign spread_wide  = $signed({2'b00, spread_q});
-  assign beyond_late  = error_wide - spread_wide;
-  assign beyond_early = error_wide + spread_wide;
-
-  always_comb begin
-    correction_d = '0;
-    spread_next  = spread_q;
-    if (beyond_late > 0) begin
-      correction_d = PhaseW'((beyond_late + (PhaseW + 2)'(1)) >>> 1);
-      spread_next  = PhaseW'(beyond_early >>> 1);
-    end else if (beyond_early < 0) begin
-      correction_d = PhaseW'(beyond_early >>> 1);
-      spread_next  = PhaseW'((-beyond_late) >>> 1);
-    end
-    if (!track) begin
-      correction_d = '0;
-    end
-  end
-
-  // a found sync starts the spread from the sync's two crossings
-  assign first_half_error = (first_half >= LevelW'(MidSyncClks))
-                          ? first_half - LevelW'(MidSyncClks) : LevelW'(MidSyncClks) - first_half;
-  assign found_spread = found_pinned ? PhaseW'(first_half_error) << (FracW - 1) : '0;
-
-  always_comb begin
-    spread_d = spread_q;
-    if (sync_found) begin
-      spread_d = found_spread;
-    end else if (track) begin
-      spread_d = (spread_next == '0) ? '0 : spread_next - PhaseW'(1);
-    end
-  end
-
-  assign phase_base = {1'b0, phase_q} - {correction_q[PhaseW-1], correction_q};
-  assign phase_sum = phase_base + {1'b0, PhaseStep};
-
-  // only the correction of a held crossing can take the grid back over a
-  // slot start, into a slot whose window has closed
-  assign grid_borrow = !correction_q[PhaseW-1]
-                     && ({1'b0, correction_q} > {1'b0, phase_q} + {1'b0, PhaseStep});
-  assign grid_carry = phase_sum[PhaseW] && !grid_borrow;
-
-  // a found sync starts the grid at its mid-sync crossing, moved by half the
-  // error of its first half when that half is within the jitter limit
-  assign found_pinned = (first_half >= LevelW'(PinLowClks)) && (first_half <= LevelW'(PinHighClks));
-  assign found_grid = GridW'({MidSyncSlot, PhaseW'(0)}) + GridW'({line_lag, FracW'(0)})
-                    + GridW'(PhaseStep)
-                    + (found_pinned ? (GridW'(first_half) - GridW'(MidSyncClks)) << (FracW - 1) : '0);
-
-  always_comb begin
-    phase_d = phase_sum[PhaseW-1:0];
-    slot_d  = slot_q;
-    if (grid_carry) begin
-      slot_d = (slot_q == LastSlot) ? '0 : slot_q + SlotW'(1);
-    end else if (grid_borrow) begin
-      slot_d = (slot_q == '0) ? LastSlot : slot_q - SlotW'(1);
-    end
-    if (sync_found) begin
-      {slot_d, phase_d} = found_grid;
-    end
-  end
-
-  // half-bit majority
-  // samples from a quarter to three quarters of a slot are summed, once per
-  // slot even where the grid steps back over the window
-  assign in_window  = !decided_q && (phase_clk >= WindowFirstClk) && (phase_clk < WindowEndClk);
-  assign window_end = !decided_q && (phase_clk >= WindowEndClk);
-
-  always_comb begin
-    unique case (line)
-      LINE_HIGH: level_step = SumW'(1);
-      LINE_LOW:  level_step = -SumW'(1);
-      default:   level_step = '0;
-    endcase
-  end
-
-  always_comb begin
-    level_sum_d = level_sum_q;
-    decided_d   = decided_q || window_end;
-    if (grid_carry || sync_found) begin
-      level_sum_d = '0;
-      decided_d   = 1'b0;
-    end else if (grid_borrow) begin
-      level_sum_d = '0;
-      decided_d   = 1'b1;
-    end else if (window_end) begin
-      level_sum_d = '0;
-    end else if (in_window && !(level_sum_q == SumMax && level_step > 0)
-                 && !(level_sum_q == SumMin && level_step < 0)) begin
-      level_sum_d = level_sum_q + level_step;
-    end
-  end
-
-  always_comb begin
-    if (level_sum_q > 0) begin
-      half_level = LINE_HIGH;
-    end else if (level_sum_q < 0) begin
-      half_level = LINE_LOW;
-    end else begin
-      half_level = LINE_BAD;
-    end
-  end
+  // half-bit grid, held crossing and majority
+  ep_mnch_dec_grid #(
+      .LagW  (LagW),
+      .LevelW(LevelW)
+  ) u_grid (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .line_i        (line),
+      .lag_i         (line_lag),
+      .follow_i      (grid_follow),
+      .pinned_i      (sync_pinned),
+      .found_i       (sync_found),
+      .first_half_i  (first_half),
+      .data_i        (state_q == ST_DATA),
+      .data_next_i   (state_d == ST_DATA),
+      .blanked_i     (blanked),
+      .slot_o        (slot),
+      .clk_o         (phase_clk),
+      .window_end_o  (window_end),
+      .half_level_o  (half_level),
+      .resolve_o     (held_resolve),
+      .resolve_half_o(held_half)
+  );
 
   // bit decision from the two half-bit levels
-  assign bit_index = BitIndexW'((slot_q - FirstDataSlot) >> 1);
+  assign bit_index = BitIndexW'((slot - FirstDataSlot) >> 1);
   assign data_index = DataIndexW'(DataBits - 1) - bit_index[DataIndexW-1:0];
   assign bit_value = (first_half_q == LINE_HIGH);
   assign bit_valid = ((first_half_q == LINE_HIGH) && (half_level == LINE_LOW))
@@ -692,18 +444,6 @@ module ep_mnch_dec
       second_q <= '0;
       level_clks_q <= '0;
       decide_q <= '0;
-      phase_q <= '0;
-      slot_q <= '0;
-      correction_q <= '0;
-      spread_q <= '0;
-      decided_q <= 1'b0;
-      level_sum_q <= '0;
-      mid_slot_q <= '0;
-      defer_q <= 1'b0;
-      defer_age_q <= '0;
-      defer_phase_q <= '0;
-      defer_slot_q <= '0;
-      defer_level_q <= LINE_IDLE;
     end else begin
       state_q <= state_d;
       pending_q <= pending_d;
@@ -713,20 +453,6 @@ module ep_mnch_dec
       second_q <= second_d;
       level_clks_q <= level_clks_d;
       decide_q <= decide_d;
-      phase_q <= phase_d;
-      slot_q <= slot_d;
-      correction_q <= sync_found ? '0 : correction_d;
-      spread_q <= spread_d;
-      decided_q <= decided_d;
-      level_sum_q <= level_sum_d;
-      mid_slot_q <= mid_slot_d;
-      defer_q <= defer_d && !blanked;
-      defer_age_q <= defer_age_d;
-      if (defer_start) begin
-        defer_phase_q <= crossing_phase;
-        defer_slot_q  <= slot_q;
-        defer_level_q <= line;
-      end
     end
   end
 
@@ -748,11 +474,11 @@ module ep_mnch_dec
       parity_q <= 1'b0;
       err_manchester_q <= 1'b0;
     end else begin
-      if (defer_resolve) begin
-        first_half_q <= defer_half;
+      if (held_resolve) begin
+        first_half_q <= held_half;
       end
       if (sample) begin
-        if (!slot_q[0]) begin
+        if (!slot[0]) begin
           first_half_q <= half_level;
         end else begin
           if (!bit_valid) begin
@@ -875,35 +601,6 @@ module ep_mnch_dec
   `EP_ASSERT(PendingInFirstHalf_A, pending_q |-> state_q == ST_FIRST && receiving_q, clk_i, checked)
   `EP_ASSERT(ReceivingInWord_A, state_q inside {ST_DATA, ST_TAIL} |-> receiving_q, clk_i, checked)
   `EP_ASSERT(FirstAfterWord_A, state_q == ST_FIRST |-> receiving_q, clk_i, checked)
-  `EP_ASSERT(SlotInWord_A, slot_q < SlotW'(WordSlots), clk_i, checked)
-
-  // grid and half-bit majority
-  localparam logic signed [PhaseW-1:0] CorrectionMax = PhaseW'(HalfBitClks / 4 << FracW);
-  logic grid_wrap;
-  assign grid_wrap = grid_carry || sync_found;
-
-  `EP_ASSERT(CorrectionBounded_A,
-             (correction_q <= CorrectionMax) && (correction_q >= -CorrectionMax), clk_i, checked)
-  `EP_ASSERT(DecisionInEverySlot_A,
-             (state_q == ST_DATA) && !blanked && grid_wrap |-> decided_q || window_end, clk_i,
-             checked)
-  `EP_ASSERT(DecidedPastWindow_A, decided_q && !grid_wrap && !$past(defer_resolve)
-                                  |=> phase_clk >= WindowEndClk, clk_i, checked)
-  `EP_ASSERT(WindowEndsOnce_A, window_end && !grid_wrap |=> !window_end, clk_i, checked)
-  `EP_ASSERT(LateMidInSecondHalf_A, late_mid |-> slot_q[0] && (crossing_slot == slot_q), clk_i,
-             checked)
-  `EP_ASSERT(InsideSpreadHolds_A,
-             track && (beyond_late <= 0) && (beyond_early >= 0) |=> correction_q == '0, clk_i,
-             checked)
-  `EP_ASSERT(BorrowOnlyWhenHeld_A, grid_borrow |-> $past(defer_resolve && defer_first), clk_i,
-             checked)
-  `EP_ASSERT(BorrowPastWindow_A, grid_borrow |=> phase_clk >= WindowEndClk, clk_i, checked)
-  `EP_ASSERT(HeldWithinHalfBit_A,
-             defer_q |-> (defer_age_q <= DeferW'(HalfBitClks + 1)) && (state_q == ST_DATA), clk_i,
-             checked)
-  `EP_ASSERT(HeldInFirstHalf_A,
-             defer_q |-> !defer_slot_q[0] && (slot_q - defer_slot_q <= SlotW'(1)), clk_i, checked)
-  `EP_ASSERT(SpreadWithinSlot_A, spread_q <= PhaseW'(HalfSlot), clk_i, checked)
   `EP_ASSERT_KNOWN(BlankKnown_A, blank_i, clk_i, checked)
   `EP_ASSERT_KNOWN(ControlKnown_A, {sync_valid_o, word_valid_o, hold_o, receiving_o, end_o}, clk_i,
                    checked)
@@ -920,22 +617,12 @@ module ep_mnch_dec
   `EP_COVER(SecondHalfFails_C, state_q == ST_SECOND && listen, clk_i, checked)
   `EP_COVER(FoundAfterNoise_C, sync_found && !receiving_q && (decide_q != '0), clk_i, checked)
   `EP_COVER(FoundInResponse_C, sync_found && receiving_q, clk_i, checked)
-  `EP_COVER(FoundLongFirstHalf_C, sync_found && !found_pinned, clk_i, checked)
   `EP_COVER(DecisionReleasedEarly_C, decision_over && signal && (decide_q != '0), clk_i, checked)
   `EP_COVER(OnsetOnActiveLine_C, line_onset && signal, clk_i, checked)
   `EP_COVER(EarlyOnset_C, early_onset, clk_i, checked)
   `EP_COVER(BlankedWhileReceiving_C, receiving_q && blank_i, clk_i, checked)
   `EP_COVER(BridgedCrossing_C, crossing && (line_lag != '0) && (state_q == ST_DATA), clk_i, checked)
-  `EP_COVER(LateMidCrossing_C, late_mid, clk_i, checked)
-  `EP_COVER(HeldFirstCrossing_C, defer_resolve && defer_first, clk_i, checked)
-  `EP_COVER(HeldMidBitCrossing_C, defer_resolve && !defer_first, clk_i, checked)
-  `EP_COVER(HeldTie_C, defer_resolve && (defer_age_q == defer_half_bit), clk_i, checked)
-  `EP_COVER(SpreadAtJitterLimit_C,
-            track && (spread_q >= PhaseW'(7 << FracW)) && (state_q == ST_DATA), clk_i, checked)
-  `EP_COVER(WindowStretched_C, in_window && (correction_q > 0), clk_i, checked)
   `EP_COVER(HalfWithoutMajority_C, sample && (half_level == LINE_BAD), clk_i, checked)
-  `EP_COVER(CrossingAtHalfSlot_C, grid_follow && (phase_error == PhaseW'(SyncOffsetMin)), clk_i,
-            checked)
 `endif
 
 endmodule

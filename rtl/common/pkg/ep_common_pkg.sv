@@ -51,6 +51,14 @@ package ep_common_pkg;
     SYNC_CMD  = 1'b1
   } sync_e;
 
+  // filtered bus level inside a decoder
+  typedef enum logic [1:0] {
+    LINE_IDLE = 2'b00,
+    LINE_LOW  = 2'b01,
+    LINE_HIGH = 2'b10,
+    LINE_BAD  = 2'b11
+  } line_e;
+
   typedef struct packed {
     sync_e       sync;
     logic [15:0] data;
