@@ -183,6 +183,13 @@ like any other word (a command for this RT is served). Activity that fails
 to form a sync releases the hold. The reply then starts at once and the
 message ends as ``LATE_REPLY`` if ``R - P`` exceeds ``RESP_DELAY + 1``.
 
+A broadcast is complete once the line has gone idle after its last word. A
+sync confirmed after that belongs to the next message and does not end the
+broadcast, which ends at its usual time, so a bus controller can start the
+next message after the minimum gap of the standard whatever ``RESP_DELAY``
+is. A message on a shut-down bus likewise ignores syncs after its reply
+would have started.
+
 The reply is sent on the bus the command came on. Both transmitters never
 drive at once.
 

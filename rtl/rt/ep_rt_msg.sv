@@ -137,6 +137,8 @@ module ep_rt_msg
   logic late_d;
   logic shadow_q;
   logic shadow_d;
+  logic quiet_q;
+  logic quiet_d;
   logic [2:0] announced_q;
   logic [2:0] announced_d;
 
@@ -293,6 +295,7 @@ module ep_rt_msg
     status_sent_d = status_sent_q;
     late_d = late_q;
     shadow_d = shadow_q;
+    quiet_d = quiet_q;
     timer_arm = 1'b0;
     timer_base = '0;
     timer_offset = '0;
@@ -376,8 +379,13 @@ module ep_rt_msg
       end
 
       // an extra word's sync ends the message; other line activity holds the reply
+      // a broadcast is complete once the line has gone idle after its last
+      // word, so the next message may start before the broadcast's end
       MSG_REPLY_WAIT: begin
-        if (sync_valid) begin
+        if (!dec_receiving_i[bus]) begin
+          quiet_d = 1'b1;
+        end
+        if (sync_valid && !shadow_q && !(msg_q.broadcast && quiet_q)) begin
           found = 1'b1;
           found_outcome = RT_WORD_COUNT;
         end else if (reply_q) begin
@@ -388,7 +396,7 @@ module ep_rt_msg
           end
         end else if (shadow_q) begin
           natural_end = timer_fire;
-        end else if (release_now && !dec_hold_i[bus]) begin
+        end else if (release_now && (!dec_hold_i[bus] || (msg_q.broadcast && quiet_q))) begin
           if (shut_q) begin
             shadow_d = 1'b1;
             timer_arm = 1'b1;
@@ -732,6 +740,7 @@ module ep_rt_msg
       since_q <= '0;
       late_q <= 1'b0;
       shadow_q <= 1'b0;
+      quiet_q <= 1'b0;
       announced_q <= '0;
     end else begin
       phase_q <= phase_next;
@@ -763,6 +772,7 @@ module ep_rt_msg
       since_q <= since_d;
       late_q <= cmd_valid_i ? 1'b0 : late_d;
       shadow_q <= cmd_valid_i ? 1'b0 : shadow_d;
+      quiet_q <= cmd_valid_i ? 1'b0 : quiet_d;
       announced_q <= announced_d;
     end
   end
@@ -841,6 +851,8 @@ module ep_rt_msg
   `EP_COVER(LateReply_C, emit && (end_outcome == RT_LATE_REPLY))
   `EP_COVER(HeldByLine_C, release_now && dec_hold_i[bus])
   `EP_COVER(ExtraWord_C, (phase_q == MSG_REPLY_WAIT) && sync_valid)
+  `EP_COVER(NextAfterBroadcast_C,
+            (phase_q == MSG_REPLY_WAIT) && sync_valid && msg_q.broadcast && quiet_q)
   `EP_COVER(FailsafeEnd_C, emit && (end_outcome == RT_FAILSAFE))
   `EP_COVER(DisabledEnd_C, emit && (end_outcome == RT_DISABLED))
 `endif
