@@ -72,8 +72,12 @@ module ep_rt_msg
   // started this many cycles after the timer or later, R - P exceeds RESP_DELAY + 1
   localparam logic [SinceW-1:0] LateSince = SinceW'(3);
 
-  // a reply that a shut-down bus does not send ends as if it had been sent
+  // a reply that a shut-down bus does not send ends as if it had been sent;
+  // its length is counted as words of (4 + 1) << WordShift clocks
   localparam int unsigned WordShift = $clog2(WordClks / 5);
+  if (WordClks != (5 << WordShift)) begin : g_word_check
+    $error("the withheld reply length assumes 1280-clock words");
+  end
 
   logic [2:0] supersede_count;
   assign supersede_count = 3'(supersede_i[0]) + 3'(supersede_i[1]);
@@ -279,7 +283,7 @@ module ep_rt_msg
 
   assign release_now = (phase_q == MSG_REPLY_WAIT) && (timer_fire || released_q);
 
-  // status and data words of the reply, 1280 clocks each
+  // status and data words of the withheld reply
   always_comb begin
     shadow_clocks = TimerW'(tx_left_q) + TimerW'(1);
     shadow_clocks = (shadow_clocks << (WordShift + 2)) + (shadow_clocks << WordShift);
