@@ -333,9 +333,11 @@ rows follow the same form as above.
        valid end; current buffer and flag in flops with the state row as
        mirror; the ``LOCK`` response waits for decided commits; an unlock
        during a message is decided at its end
-     - ``test_rt_receive.receive_ping_pong_lock`` (failed message before
-       the unlock); the buffer ownership model for both cases. The lock
-       swept across every cycle of a commit has no top-level test yet.
+     - ``test_rt_receive.receive_ping_pong_lock``,
+       ``test_rt_buffers.failed_message_never_current``,
+       ``test_rt_buffers.lock_swept_across_a_commit`` (every cycle from 30
+       before to 40 after the end), ``test_rt_buffers.unlock_during_a_message``;
+       the buffer ownership model for both cases
    * - R2
      - the abort of a transmission by a command on the other bus came
        after the table read and the form rules, five clocks or more after

@@ -101,6 +101,23 @@ Messages and buffers
    * - noise that forms no sync between ``P`` and the reply start
      - ``test_rt_transmit.late_reply_after_noise``
      - ``outcome.LATE_REPLY``
+   * - a ``LOCK`` write at every cycle from 30 before to 40 after the valid
+       end of a ping-pong receive, then a further message while locked
+     - ``test_rt_buffers.lock_swept_across_a_commit``
+     - ``subaddress.rx.own``
+   * - a message that fails after writing the other buffer while locked
+       (parity, gap, superseding command, reset remote terminal in place of
+       a data word), then the unlock
+     - ``test_rt_buffers.failed_message_never_current``
+     - ``supersede.rx``, ``outcome.WORD_COUNT``
+   * - an unlock during a receive message that then ends valid, fails after
+       a data word or is superseded before any
+     - ``test_rt_buffers.unlock_during_a_message``
+     - ``outcome.SUPERSEDED``
+   * - a ping-pong transmit buffer refilled and swapped while a message
+       sends it
+     - ``test_rt_buffers.swap_never_during_a_message``
+     - ``subaddress.tx.own``
    * - host reads of a ping-pong current buffer, a transmit buffer and the
        registers while messages run on both buses
      - ``test_rt_host.host_reads_while_traffic_runs``
