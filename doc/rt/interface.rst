@@ -422,8 +422,8 @@ not flip at once, because the message writes the other buffer. The flip is
 decided at the message end instead. A valid end makes the written buffer
 current, and an end in error makes the other buffer current only when
 ``fresh`` is still set, which is the case when the message wrote no data
-word. A message is in progress from 16 clocks after the end of its command
-word to its end. An unlock in the first 16 clocks may also flip at once.
+word. A message is in progress from 128 clocks after the end of its command
+word to its end. An unlock in the first 128 clocks may also flip at once.
 
 A write to ``LOCK`` is answered only when every commit already decided for a
 subaddress whose lock it changes, and every flip of its own unlocks, has

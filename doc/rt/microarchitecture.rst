@@ -302,8 +302,9 @@ commits unlocked or when it fails unlocked with ``fresh`` still set (an
 unlock that met the message). A circular end that commits advances the
 pointer. A committing end then writes the whole state row, with
 ``message_count`` and ``wrap_count`` from the row read at the start and the
-tag of the command, and ``end_done`` follows its grant. An end that does not
-commit answers ``end_done`` at once.
+tag of the command, and ``end_done`` follows its grant. An end that changes
+the flops without committing writes lane 0 of the row in the same way, and an
+end that changes nothing answers ``end_done`` at once.
 
 Every flop change sets the descriptor's dirty bit. The row writer takes the
 lowest dirty descriptor and writes lane 0 of its state row (pointer, current,
@@ -315,7 +316,8 @@ A ``LOCK`` request is taken into a register and applied in the first cycle
 in which no end waits to reach the flops. It sets the 30 lock bits and flips
 every subaddress that it unlocks with ``fresh`` set, except the subaddress of
 an open message, whose flip is left to its end. A message is open from the
-acceptance of its start to its end. ``lock_done`` is given once no
+acceptance of its start, which may wait behind the end of the message before
+it, to its end. ``lock_done`` is given once no
 subaddress whose lock changed has a dirty state row.
 
 The unit's RAM requests go out in fixed priority: the data mover, the

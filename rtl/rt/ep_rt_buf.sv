@@ -81,6 +81,7 @@ module ep_rt_buf
   word_addr_t                    pointer;
   logic                          locked;
   logic                          open;
+  rt_desc_index_t                open_index;
   logic                          write;
   logic                          write_current;
   logic                          write_fresh;
@@ -109,7 +110,10 @@ module ep_rt_buf
   assign mode = config_q.mode;
   assign ping_pong = (mode == BUF_PING_PONG);
   assign circular = (mode == BUF_CIRCULAR);
-  assign open = (state_q != BUF_IDLE) && (state_q != BUF_ROW);
+
+  // a start taken but not yet read keeps its subaddress from an unlock flip too
+  assign open = pending_q || ((state_q != BUF_IDLE) && (state_q != BUF_ROW));
+  assign open_index = pending_q ? {next_q.transmit, next_q.subaddress} : index;
 
   // ring of 2 ^ ring_log2 words at buffer0 with its low bits cleared
   assign ring_mask = WordAddrW'((WordAddrW'(1) << config_q.ring_size_log2) - WordAddrW'(1));
@@ -208,7 +212,7 @@ module ep_rt_buf
             write = 1'b1;
             write_pointer = advanced[WordAddrW-1:0] & ring_mask;
           end
-          if (commit_q) begin
+          if (commit_q || write) begin
             state_d = BUF_ROW;
           end else begin
             end_done_o = 1'b1;
@@ -302,7 +306,21 @@ module ep_rt_buf
 
   assign start_addr_o = fixed | (offset & mask);
 
-  // control reads and the full state row written at a commit
+  // state row at the end, counts and tag only at a commit
+  rt_desc_state_t row_new;
+
+  always_comb begin
+    row_new = '0;
+    row_new.tag = start_q.tag;
+    row_new.message_count = row_q.message_count + 8'd1;
+    row_new.wrap_count = row_q.wrap_count + wrap_add_q;
+    row_new.swap_applied = applied;
+    row_new.fresh = fresh;
+    row_new.current = current;
+    row_new.ring_pointer = pointer;
+  end
+
+  // control reads and the state row written at the end
   always_comb begin
     control_req = '0;
     control_req.addr = RamAddrW'(RtDescRowBase) + RamAddrW'({index, 1'b0});
@@ -314,20 +332,11 @@ module ep_rt_buf
         control_req.addr = RamAddrW'(RtDescRowBase) + RamAddrW'({index, 1'b1});
       end
       BUF_ROW: begin
-        control_req.req = 1'b1;
+        control_req.req   = 1'b1;
         control_req.write = 1'b1;
-        control_req.addr = RamAddrW'(RtDescRowBase) + RamAddrW'({index, 1'b1});
-        control_req.wdata = RamDataW'(rt_desc_state_t
-'{
-            tag: start_q.tag,
-            message_count: row_q.message_count + 8'd1,
-            wrap_count: row_q.wrap_count + wrap_add_q,
-            swap_applied: applied,
-            fresh: fresh,
-            current: current,
-            ring_pointer: pointer
-        }
-        );
+        control_req.addr  = RamAddrW'(RtDescRowBase) + RamAddrW'({index, 1'b1});
+        control_req.wdata = RamDataW'(row_new);
+        control_req.lanes = commit_q ? '1 : RamLanes'(1);
       end
       default: ;
     endcase
@@ -374,6 +383,7 @@ module ep_rt_buf
       .write_applied_i(write_applied),
       .write_pointer_i(write_pointer),
       .open_i         (open),
+      .open_index_i   (open_index),
       .row_done_i     (row_done),
       .lock_apply_i   (lock_apply),
       .lock_value_i   (lock_value_q),

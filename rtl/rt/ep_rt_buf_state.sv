@@ -18,6 +18,7 @@ module ep_rt_buf_state
     input  logic                          write_applied_i,
     input  word_addr_t                    write_pointer_i,
     input  logic                          open_i,
+    input  rt_desc_index_t                open_index_i,
     input  logic                          row_done_i,
     input  logic                          lock_apply_i,
     input  logic           [AxiDataW-1:0] lock_value_i,
@@ -89,7 +90,7 @@ module ep_rt_buf_state
           waiting_d[s] = 1'b1;
         end
         if (locked_q[s] && !lock_value_i[s] && fresh_q[s] &&
-            !(open_i && (index_i == RtDescIndexW'(s)))) begin
+            !(open_i && (open_index_i == RtDescIndexW'(s)))) begin
           current_d[s] = !current_q[s];
           fresh_d[s]   = 1'b0;
           dirty_d[s]   = 1'b1;
@@ -158,10 +159,15 @@ module ep_rt_buf_state
     ram_req_o.lanes = 4'b0001;
   end
 
+`ifndef SYNTHESIS
+  logic open_current;
+  assign open_current = current_q[open_index_i];
+
   `EP_ASSERT(LockKnown_A, lock_apply_i |-> !$isunknown(lock_value_i))
   `EP_ASSERT(WriteKnown_A, write_i |-> !$isunknown({index_i, write_current_i, write_fresh_i,
                                                     write_applied_i, write_pointer_i}))
-  `EP_ASSERT(OpenNotFlipped_A, lock_apply_i && open_i |=> $stable(current_q[$past(index_i)]))
+  `EP_ASSERT(OpenNotFlipped_A, lock_apply_i && open_i && !write_i |=> $stable(open_current))
   `EP_ASSERT(WriterHolds_A, writing_q && !ram_gnt_i |=> writing_q && $stable(writing_index_q))
+`endif
 
 endmodule
