@@ -18,6 +18,7 @@ DATA_SYNC = 0
 # the model's events
 DELIVERY = 1200
 CONTIGUOUS_SLACK = 16
+HOLD_SURE = 30
 
 # outcome codes
 OK = 0
@@ -334,9 +335,17 @@ class RtModel:
                 self.word(event)
         self.advance(until)
 
-    def sync_before(self, bus, time):
-        """A word still to be delivered on `bus` whose sync starts before `time`."""
-        return any(isinstance(e, RxWord) and e.bus == bus and e.s - MID_SYNC < time for e in self.pending)
+    def sync_before(self, msg, time):
+        """A word still to be delivered on the message's bus that ends it
+        before `time`: any sync before the reply start, or for a broadcast
+        only a word contiguous with its last one."""
+        return any(isinstance(e, RxWord) and e.bus == msg.bus and e.s - MID_SYNC < time
+                   and self.extra_word(msg, e) for e in self.pending)
+
+    def extra_word(self, msg, word):
+        if not msg.cmd.broadcast:
+            return True
+        return abs(word.s - (msg.p - SYNC_TO_PARITY + WORD)) <= CONTIGUOUS_SLACK
 
     def advance(self, time):
         msg = self.msg
@@ -346,7 +355,7 @@ class RtModel:
             elif msg.phase == "status" and time > msg.q + DELIVERY:
                 self.finish(NO_STATUS, msg.q)
             elif (msg.phase == "wait" and time >= self.reply_start(msg)
-                  and not self.sync_before(msg.bus, self.reply_start(msg))):
+                  and not self.sync_before(msg, self.reply_start(msg))):
                 self.start_reply(msg)
             elif msg.phase == "tx" and time >= msg.reply.end:
                 self.finish(self.valid_outcome(msg), msg.reply.end)
@@ -359,10 +368,14 @@ class RtModel:
         return msg.p + msg.resp_delay - MID_SYNC
 
     def activity(self, event):
+        # the decoder may decide that activity forms no sync well before one
+        # sync decision time, so a reply is only expected late when the onset
+        # comes within HOLD_SURE clocks of its start
         msg = self.msg
         if msg is None or event.bus != msg.bus or msg.phase != "wait":
             return
-        if msg.p <= event.start < self.reply_start(msg):
+        start = self.reply_start(msg)
+        if max(msg.p, start - HOLD_SURE) <= event.start < start:
             msg.late = True
 
     def word(self, word):
@@ -388,7 +401,7 @@ class RtModel:
                 self.status_of_sender(msg, word)
                 return
             elif msg.phase == "wait":
-                if word.s - MID_SYNC < self.reply_start(msg):
+                if word.s - MID_SYNC < self.reply_start(msg) and self.extra_word(msg, word):
                     self.finish(WORD_COUNT, word.s)
                 else:
                     return

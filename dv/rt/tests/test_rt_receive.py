@@ -49,8 +49,9 @@ async def receive_every_count_single(dut):
 @cocotb.test()
 async def receive_broadcast_then_status(dut):
     """A broadcast receive is stored with no reply and sets BCR, which the
-    next transmit status word mode code shows; a broadcast with broadcast
-    disabled is ignored."""
+    next transmit status word mode code shows, also when that command comes
+    4 us after the broadcast with RESP_DELAY 768; a broadcast with
+    broadcast disabled is ignored."""
     bench = await open_bench(dut, ADDRESS)
     rng = bench.random
     await prepare(bench, 7, Config(SINGLE, buffer0=0x400))
@@ -61,6 +62,13 @@ async def receive_broadcast_then_status(dut):
     ends = await bench.check_round()
     bench.expect_outcomes(ends, ["OK", "OK"], "broadcast then status")
     await bench.check_words(0x400, 4)
+    await bench.set_resp_delay(768)
+    for bus in (0, 1):
+        s = bench.soon()
+        bench.send(bench.bc.receive(bus, s, 31, 7, words_of(rng, 2)))
+        bench.send(bench.bc.mode(bus, s + 1280 * 3 + 256, ADDRESS, 2))
+        ends = await bench.check_round()
+        bench.expect_outcomes(ends, ["OK", "OK"], f"command 4 us after a broadcast on bus {bus}")
     await bench.set_ctrl(True, broadcast=False)
     s = bench.soon()
     bench.send(bench.bc.receive(1, s, 31, 7, words_of(rng, 3)))

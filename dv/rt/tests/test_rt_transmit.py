@@ -107,15 +107,22 @@ async def extra_word_at_reply_start(dut):
 
 @cocotb.test()
 async def late_reply_after_noise(dut):
-    """Line activity that forms no sync between P and the reply start holds
-    the reply, which then starts late and ends as LATE_REPLY."""
+    """Line activity that forms no sync just before the reply start holds
+    the reply until the decoder decides, so it starts late and ends as
+    LATE_REPLY; activity that was decided before the start leaves it on
+    time."""
     bench = await open_bench(dut, ADDRESS)
     await prepare(bench, 5, Config(SINGLE, buffer0=0x300))
     for bus in (0, 1):
-        for before, clocks in ((60, 200), (20, 120)):
+        for before, clocks, kind in ((25, 60, "level"), (20, 120, "noise"), (200, 60, "level")):
             s = bench.soon()
             bench.send(bench.bc.transmit(bus, s, ADDRESS, 5, 3))
             start = s + 1152 + 384 - 96
-            bench.send(bench.junk.noise(bus, start - before, clocks))
-            bench.expect_outcomes(await bench.check_round(), ["LATE_REPLY"], f"noise {before} before the reply")
+            if kind == "noise":
+                bench.send(bench.junk.noise(bus, start - before, clocks))
+            else:
+                bench.send(bench.junk.glitch(bus, start - before, clocks))
+            late = before < 30
+            bench.expect_outcomes(await bench.check_round(), ["LATE_REPLY" if late else "OK"],
+                                  f"{kind} of {clocks} clocks from {before} before the reply")
     bench.finish()
