@@ -275,14 +275,13 @@ the tags do not depend on the grid.
        ends behind it then wait until it runs or ends as ``FIT_TIMEOUT``, up
        to ``MINOR_COUNT`` ticks later.
      - minor
-     - not fixed. Both meetings are still missing from the specification's
-       table, and the README lists them.
+     - the RTL is kept, because the flush decides by the state in its own
+       cycle, as it does for a head that then starts. The second meeting is
+       now in the specification's table, and the first is still missing.
      - the first meeting by
        ``test_aperiodic.flush_swept_across_the_offer_of_the_next_head``, the
-       second not covered (``test_aperiodic.hold_withdraws_an_armed_aperiodic_message``
-       does not flush, and
-       ``test_aperiodic.flush_spares_an_accepted_head_waiting_for_its_start``
-       lets the spared head start)
+       second by
+       ``test_aperiodic.flush_swept_across_a_hold_that_returns_the_head``
    * - D1
      - A status word after an idle line has every bit 1. The sync's onset
        and mid-sync crossings and all data crossings are 120 ns early, except

@@ -695,6 +695,8 @@ tick and arming of the next frame's entry      an entry armed before its tick st
                                                ``T0 + offset``
 ``ENABLE`` set during the post-reset clear     SLVERR, no change
 ``APER_PUSH`` and ``FLUSH``                    the flush ends the entries queued before it
+``FLUSH`` and a hold that returns the head     a flush before the head is back in the queue
+                                               spares it, and the flushed ends follow its end
 host write to the row of a captured message    the captured message is not affected
 ============================================== ==================================================
 

@@ -301,6 +301,10 @@ Aperiodic messages
    * - a flush swept clock by clock across the offer of the next head
      - ``test_aperiodic.flush_swept_across_the_offer_of_the_next_head``
      - ``end_cg.aperiodic.skipped``
+   * - a flush before, during and after a hold that returns an accepted head
+       to the queue, swept clock by clock across the return
+     - ``test_aperiodic.flush_swept_across_a_hold_that_returns_the_head``
+     - ``c_withdraw_to_queue``, ``end_cg.aperiodic.skipped``
    * - queued messages run as soon as they can while frames are stopped
      - ``test_aperiodic.unscheduled_operation``
      - ``c_aperiodic_frames_stopped``

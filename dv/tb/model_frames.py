@@ -21,8 +21,9 @@ SHARED_PLACES = 32
 END_LEAD = 64
 END_PASS = 16
 
-# clocks from the onset of a hold within which the block returns a head that
-# the hold withdrew; a flush in them may find the head accepted or queued
+# clocks from the first cycle in which a held head no longer fits within
+# which the block returns it to the queue; a flush in them may find the head
+# accepted or queued
 RETURN_SLACK = 32
 
 
@@ -201,13 +202,13 @@ class FrameModel(Model):
             else:
                 kept = self.queue[:1] if self.queue and self.spares(self.queue[0], time) else []
                 for head in self.queue[len(kept):]:
-                    self.leave(head, time)
-                    self.skip(head.index, time, scheduled=False)
+                    message = self.skip(head.index, time, scheduled=False)
                     if kept:
                         kept[0].behind.append((self.held_ends.pop(), len(self.flushed)))
                         self.flushed.append(None)
                     else:
                         self.flushed.append(time)
+                    self.leave(head, message)
                 self.queue = kept
             self.note_length(time)
             self.capture_head(time)
@@ -223,13 +224,12 @@ class FrameModel(Model):
         self.flush_results.append((time, spared))
         return spared
 
-    def leave(self, head, end):
+    def leave(self, head, message):
         """The flushed ends that waited behind a spared head pass the engine
-        one after the other once the head's own end has."""
+        one after the other right after the head's own end."""
         for step, (held, position) in enumerate(head.behind, 1):
-            message, event = held
-            message.cause = message.end = event.cause = end + step
-            self.flushed[position] = end + step
+            held[0].after = (message, step)
+            self.flushed[position] = (message, step)
             self.held_ends.append(held)
         head.behind = []
 
@@ -295,7 +295,11 @@ class FrameModel(Model):
         ended at its cause. The end of a message armed ahead is known only
         once the frames are run, so this waits until then."""
         for message, event in self.held_ends:
-            message.end = event.cause = self.passes_engine(message.cause)
+            after = getattr(message, "after", None)
+            if after:
+                message.end = event.cause = after[0].end + after[1]
+            else:
+                message.end = event.cause = self.passes_engine(message.cause)
         self.held_ends = []
 
     def passes_engine(self, cause):
@@ -312,12 +316,20 @@ class FrameModel(Model):
         pass one at a time, each taking at least one clock."""
         times = []
         earliest = latest = None
-        for decided in sorted(float("inf") if cause is None else self.passes_engine(cause)
-                              for cause in self.flushed):
+        for decided in sorted(map(self.decided, self.flushed)):
             earliest = max(decided, earliest if earliest is not None else decided) + 1
             latest = max(decided + END_LEAD, latest if latest is not None else decided) + END_PASS
             times.append((decided, earliest, latest))
         return times
+
+    def decided(self, cause):
+        """When a flushed end reaches the engine; one that waits behind a
+        spared head is owed until that head has ended."""
+        if cause is None:
+            return float("inf")
+        if isinstance(cause, tuple):
+            return cause[0].end + cause[1]
+        return self.passes_engine(cause)
 
     def owed(self, time):
         """The fewest and the most flushed ends still owed at `time`; a push
@@ -353,7 +365,8 @@ class FrameModel(Model):
             held = hold[1] + settings.gap
             if held - t0 + self.duration(head) + settings.gap > bound:
                 self.withdrawn.append((head.index, hold))
-                head.accepted, head.withdrawn = now, hold[0]
+                head.accepted = now
+                head.withdrawn = max(hold[0], t0 + bound - self.duration(head) - settings.gap - FIT_LEAD + 1)
                 self.free = hold[0] + 1
                 return None
         self.queue.pop(0)
@@ -366,7 +379,7 @@ class FrameModel(Model):
         self.arm_slack = ARM_SLACK + owed
         self.gap_slack = (0 if self.frames_running else FIT_LEAD) + (ARM_SLACK + owed if owed else 0)
         self.run(message, now, hold)
-        self.leave(head, message.end)
+        self.leave(head, message)
         self.accepted_heads.append((now, message.attempts[0].start if message.attempts else message.end))
         self.capture_head(self.free)
         return message
@@ -380,8 +393,7 @@ class FrameModel(Model):
         if head.ticks >= self.settings_at(tick).minor_count:
             self.queue.pop(0)
             self.note_length(tick)
-            self.fail(head.index, FIT_TIMEOUT, tick)
-            self.leave(head, tick)
+            self.leave(head, self.fail(head.index, FIT_TIMEOUT, tick))
             self.failed.append(tick)
             self.capture_head(tick)
 

@@ -4,10 +4,11 @@ import cocotb
 
 from axi import OKAY, SLVERR
 from bench import start_log_reader
-from bus import SYNC_HALF
+from bus import SYNC_HALF, WORD
 from frames import (check_run, finish, good_rts, inject_status, open_scenario, plain, predict, rng_for, settle,
                     span, start_deviations, verify)
 from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
+from model_frames import FIT_LEAD
 from monitors import read_counters
 from regs import REGS
 from rt import Behaviour, Reply, mode_command
@@ -325,14 +326,13 @@ async def hold_withdraws_an_armed_aperiodic_message(dut):
 @cocotb.test()
 async def flush_swept_across_a_hold_that_returns_the_head(dut):
     """The hold of hold_withdraws_an_armed_aperiodic_message once a frame, with an entry queued behind the head, and
-    a flush one clock later in each frame, from before the hold's onset until after the head is back in the queue.
-    A flush while the head is accepted spares it: it returns to the head, runs after the fixed start and the entry
-    behind it ends as skipped after it. A flush once the head is back in the queue ends both as skipped. The
-    outcome changes once along the sweep, and both must appear."""
+    one flush a frame. The flush comes before the hold, within it, one clock later a frame across the cycle in which
+    the held head stops fitting and is returned to the queue, and after that. A flush while the head is accepted
+    spares it: it returns to the head, runs after the fixed start and the entry behind it ends as skipped after it.
+    A flush once the head is back in the queue ends both as skipped. The outcome changes once along the sweep."""
     rng = rng_for(36)
     gap = 400
     head, behind = 3, 4
-    delays = range(-8, 41)
     bench, scenario = await open_scenario(dut, "flush_swept_across_a_hold_that_returns_the_head",
                                           minor_period=40_000, minor_count=1, gap=gap)
     good_rts(scenario, rng)
@@ -342,18 +342,25 @@ async def flush_swept_across_a_hold_that_returns_the_head(dut):
     scenario.add(2, plain(scenario, 3, 1, bus=1, log_success=True))
     scenario.add(head, plain(scenario, 5, 4, log_success=True))
     scenario.add(behind, plain(scenario, 6, 2, log_success=True))
-    limit = FIRST_END + gap + span(scenario, scenario.descriptors[head]) + gap + 300
+    length = span(scenario, scenario.descriptors[head])
+    limit = FIRST_END + gap + length + gap + 300
     scenario.schedule(0, 1, FIRST_OFFSET)
     scenario.schedule(0, 2, limit)
-    await scenario.load()
-    await scenario.begin(len(delays), aperiodic=True)
 
-    # the unasked status word's sync starts SYNC_HALF before its mid-sync
-    host = scenario.host
+    # frame times: the unasked status word's sync starts SYNC_HALF before its
+    # mid-sync, and the held head last fits FIT_LEAD + length + GAP before the
+    # fixed start
     mid = FIRST_END + gap - 20
     onset = mid - SYNC_HALF
+    last_fit = limit - length - gap - FIT_LEAD
+    flush_at = [onset - 100, onset, onset + 100, last_fit - 100] + list(range(last_fit - 8, last_fit + 41)) \
+        + [last_fit + 200, onset + WORD + 100]
+    await scenario.load()
+    await scenario.begin(len(flush_at), aperiodic=True)
+
+    host = scenario.host
     pushed, unasked, flushes, statuses = [], [], [], []
-    for frame, delay in enumerate(delays):
+    for frame, at in enumerate(flush_at):
         t0 = scenario.ticks[frame]
         await bench.wait_until(t0 + PUSH_AT)
         for index in (head, behind):
@@ -361,7 +368,7 @@ async def flush_swept_across_a_hold_that_returns_the_head(dut):
             pushed.append((bench.axi.last_write_time, index))
         lag = pushed[-2][0] - (t0 + PUSH_AT)
         unasked.append((t0 + mid, inject_status(bench, 29, 0, t0 + mid), 0))
-        await bench.wait_until(t0 + onset + delay - lag)
+        await bench.wait_until(t0 + at - lag)
         await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
         flushes.append(bench.axi.last_write_time)
         statuses.append((bench.now(), await host.reg_read(REGS.APER_STATUS)))
@@ -369,14 +376,12 @@ async def flush_swept_across_a_hold_that_returns_the_head(dut):
     await scenario.collect()
 
     checker = scenario.checker
-    checker.equal([time - t0 - onset for time, t0 in zip(flushes, scenario.ticks)], list(delays),
-                  "flush times from the hold's onset")
+    checker.equal([time - t0 for time, t0 in zip(flushes, scenario.ticks)], flush_at, "flush frame times")
     command = scenario.descriptors[head].command1
     outcomes = []
-    for frame, t0 in enumerate(scenario.ticks):
-        ran = [start for _, start, item in bench.starts()
-               if item.words and item.words[0].data == command and t0 <= start < t0 + scenario.settings.minor_period]
-        outcomes.append(bool(ran))
+    for t0 in scenario.ticks:
+        outcomes.append(any(item.words and item.words[0].data == command and t0 <= start < t0 + 40_000
+                            for _, start, item in bench.starts()))
     model = predict(scenario)
     for time, index in pushed:
         model.push(time, index)
@@ -386,13 +391,13 @@ async def flush_swept_across_a_hold_that_returns_the_head(dut):
         model.flush(time, spared)
     model.run_schedule(scenario.lists, scenario.ticks, scenario.frames)
 
-    spared_at = [delay for delay, spared in zip(delays, outcomes) if spared]
-    dut._log.info(f"head spared by flushes at {spared_at} clocks from the hold's onset")
-    open_at = [time - t0 - onset for (time, decided), t0 in zip(model.flush_results, scenario.ticks)
+    spared_at = [at - last_fit for at, spared in zip(flush_at, outcomes) if spared]
+    open_at = [time - t0 - last_fit for (time, decided), t0 in zip(model.flush_results, scenario.ticks)
                if decided is None]
-    dut._log.info(f"flushes the model leaves open at {open_at} clocks from the hold's onset")
-    checker.equal([index for index, _ in model.withdrawn], [head] * len(delays), "model: withdrawals")
-    checker.equal(outcomes, sorted(outcomes, reverse=True), "the flush spares the head up to one clock, not after")
+    dut._log.info(f"flushes from the held head's last fit: {[at - last_fit for at in flush_at]}; the head was"
+                  f" spared at {spared_at}, and the model left {open_at} open")
+    checker.equal([index for index, _ in model.withdrawn], [head] * len(flush_at), "model: withdrawals")
+    checker.equal(outcomes, sorted(outcomes, reverse=True), "the head spared by every flush up to one, by none after")
     checker.expect(True in outcomes and False in outcomes, "the sweep did not cross the head's return")
     for (time, value), spared in zip(statuses, outcomes):
         checker.equal(value, int(spared), f"APER_STATUS at {time}, after the flush")
