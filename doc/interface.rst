@@ -91,8 +91,9 @@ Receiver
 
 Each bus has a decoder that listens at all times, except while its own
 transmitter is active and for 64 clocks after, which hides the echo of the
-block's own words. The decoder tolerates zero-crossing jitter of ±120 ns and
-rejects glitches shorter than 4 clocks. It confirms a sync when both halves
+block's own words. The decoder tolerates zero-crossing jitter of ±120 ns, also
+from a sender whose bit rate is up to 0.1 % off nominal, and rejects glitches
+shorter than 4 clocks. It confirms a sync when both halves
 have lasted at least 76 clocks. Each received word is tagged with ``S``,
 exact to one clock. Both receive lines low for fewer than 16 clocks between
 two bus levels, as a slow transceiver shows at a zero crossing, do not make

@@ -417,6 +417,16 @@ reports the largest jitter at which every pattern decodes. At the top level,
 ``test_jitter.response_time_swept_with_patterned_crossings`` and
 ``test_jitter.tagged_words_with_patterned_crossings`` rerun the response time
 sweep and the word tags with RT replies whose crossings sit at exactly ±120 ns.
+The plain patterns also run from a sender whose bit rate is 0.1 % fast and
+0.1 % slow, on messages of 32 contiguous words, and
+``test_jitter.replies_off_the_nominal_bit_rate`` repeats the tagged transfers
+with 32 data words from RTs that are 0.1 % fast and slow. ``make jitter``
+sorts the word errors of each pattern by flag, lost contiguity, missing word
+and valid word with wrong data.
+``test_dec.manchester_error_before_early_crossing`` places a bit without a
+mid-bit crossing where the late mid-bit rule looks, every other transition
+120 ns late and the crossing that ends the bit 120 ns early, and requires the
+Manchester error.
 
 Coverage
 --------
