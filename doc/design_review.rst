@@ -334,8 +334,8 @@ rows follow the same form as above.
        during a message is decided at its end
      - ``test_rt_receive.receive_ping_pong_lock``,
        ``test_rt_buffers.failed_message_never_current``,
-       ``test_rt_buffers.lock_swept_across_a_commit`` (every cycle from 30
-       before to 40 after the end), ``test_rt_buffers.unlock_during_a_message``;
+       ``test_rt_buffers.lock_swept_across_a_commit`` (every cycle from 20
+       before to 32 after the end), ``test_rt_buffers.unlock_during_a_message``;
        the buffer ownership model for both cases
    * - R2
      - the abort of a transmission by a command on the other bus came

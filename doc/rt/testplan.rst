@@ -101,7 +101,7 @@ Messages and buffers
    * - noise that forms no sync between ``P`` and the reply start
      - ``test_rt_transmit.late_reply_after_noise``
      - ``outcome.LATE_REPLY``
-   * - a ``LOCK`` write at every cycle from 30 before to 40 after the valid
+   * - a ``LOCK`` write at every cycle from 20 before to 32 after the valid
        end of a ping-pong receive, then a further message while locked
      - ``test_rt_buffers.lock_swept_across_a_commit``
      - ``subaddress.rx.own``
@@ -149,7 +149,7 @@ Errors, legality and mode codes
    * - a table write answered before the command applies to it
      - ``test_rt_legality.table_write_applies_to_next_command``
      - ``illegal.table``
-   * - all 4,096 table bits, outside CI (``make rt-illegal-sweep``)
+   * - all 4,096 table bits, outside CI (``make -j8 rt-illegal-sweep``)
      - ``test_rt_legality.every_table_bit``
      - ``illegal.table``
    * - every mode code with T/R set and clear, own and broadcast, on
@@ -299,5 +299,6 @@ Running
 ``make test-rt-<module>`` runs one module in ``build/rt_tb/<module>``, and
 ``make test`` runs them all in parallel with the bus controller's. ``SEED``
 sets the random start state and the tests' random choices.
-``make rt-illegal-sweep`` runs the sweep of all table bits, which is not
-part of CI.
+``make -j8 rt-illegal-sweep`` runs the sweep of all table bits in eight
+shares of 512, in ``build/rt_tb/illegal_sweep_<share>``. It is not part of
+CI.

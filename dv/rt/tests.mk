@@ -30,7 +30,19 @@ endef
 
 $(foreach module,$(RT_TB_MODULES),$(eval $(call RT_TB_RULE,$(module))))
 
-# every bit of the illegal-command table against the model, outside CI
-rt-illegal-sweep:
-	PYTHONPATH=$(RT_TB_PATH) RT_SWEEP=all COCOTB_TEST_FILTER=every_table_bit $(RT_TB_RUN) \
-	  $(RT_TB_BUILD)/illegal_sweep $(RT_TB_TOP) test_rt_legality $(RT_TB_SEED) $(RT_TB_FILELIST) $(RT_TB_SIM_ARGS)
+# every bit of the illegal-command table against the model, outside CI, in
+# shares that run in parallel (make -j8 rt-illegal-sweep)
+RT_SWEEP_PARTS := 8
+RT_SWEEP_TARGETS := $(foreach part,$(shell seq 0 $$(($(RT_SWEEP_PARTS) - 1))),rt-illegal-sweep-$(part))
+
+.PHONY: $(RT_SWEEP_TARGETS)
+
+rt-illegal-sweep: $(RT_SWEEP_TARGETS)
+
+define RT_SWEEP_RULE
+rt-illegal-sweep-$(1):
+	PYTHONPATH=$(RT_TB_PATH) RT_SWEEP=$(1)/$(RT_SWEEP_PARTS) COCOTB_TEST_FILTER=every_table_bit $$(RT_TB_RUN) \
+	  $(RT_TB_BUILD)/illegal_sweep_$(1) $(RT_TB_TOP) test_rt_legality $$(RT_TB_SEED) $(RT_TB_FILELIST) $$(RT_TB_SIM_ARGS)
+endef
+
+$(foreach part,$(shell seq 0 $$(($(RT_SWEEP_PARTS) - 1))),$(eval $(call RT_SWEEP_RULE,$(part))))

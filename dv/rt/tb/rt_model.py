@@ -589,10 +589,11 @@ class RtModel:
             end.irq = msg.transfer.config.irq
             if outcome in (OK, BUSY) and not msg.transfer.config.log_success:
                 end.logged = False
-        elif not cmd.is_mode and outcome in (OK, BUSY) and msg.legal:
+        elif not cmd.is_mode and msg.legal:
             config = self.buffers.config(cmd.transmit, cmd.subaddress)
-            end.logged = config.log_success
             end.irq = config.irq
+            if outcome in (OK, BUSY) and not config.log_success:
+                end.logged = False
         if msg.second:
             end.second = msg.second
         elif cmd.is_mode and cmd.field >= 16 and msg.legal:

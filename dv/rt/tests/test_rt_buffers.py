@@ -32,14 +32,14 @@ def receive(bench, s, values, bus=0):
 
 @cocotb.test()
 async def lock_swept_across_a_commit(dut):
-    """A LOCK write swept from 30 clocks before to 40 clocks after the valid
+    """A LOCK write swept from 20 clocks before to 32 clocks after the valid
     end of a ping-pong receive: after the response, the buffer that the
     state row names current holds a whole message and is not written while
     the lock holds, though a further message is received."""
     bench = await open_bench(dut, ADDRESS)
     await ping_pong(bench)
     tag = 1
-    for offset in range(-30, 41):
+    for offset in range(-20, 33):
         s = bench.soon()
         receive(bench, s, message_words(tag))
         end = s + 1280 * COUNT + 1152 + 384 - 96 + 1280

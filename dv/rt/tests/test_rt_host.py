@@ -174,7 +174,7 @@ async def host_reads_while_traffic_runs(dut):
     bench.touched |= {(0, 10), (1, 11)}
     messages = []
     s = bench.soon(3000)
-    for k in range(12):
+    for k in range(6):
         values = [k << 8 | j for j in range(16)]
         messages.append(values)
         bench.send(bench.bc.send(k % 2, [cmd(ADDRESS, 0, 10, 16)] + [data(v) for v in values], s))

@@ -103,11 +103,16 @@ async def table_write_applies_to_next_command(dut):
     bench.finish()
 
 
-if os.environ.get("RT_SWEEP"):
+SWEEP = os.environ.get("RT_SWEEP")
+
+if SWEEP:
+    PART, PARTS = (int(value) for value in SWEEP.split("/"))
+
     @cocotb.test()
     async def every_table_bit(dut):
-        """All 4,096 bits, each set alone with its command sent."""
+        """Every table bit of one share of the 4,096, each set with its
+        command sent."""
         bench = await open_bench(dut, ADDRESS)
         await prepare(bench)
-        await run_indices(bench, list(range(4096)), set_bits=True, per_round=16)
+        await run_indices(bench, list(range(PART, 4096, PARTS)), set_bits=True, per_round=16)
         bench.finish()
