@@ -242,6 +242,11 @@ Host, reset and straps
        ``OVERFLOW`` causes, the mask and ``irq_o``, a full log
      - ``test_rt_host.counters_interrupts_and_log``
      - ``outcome.ILLEGAL``, ``outcome.DATA_ERROR``
+   * - a fail-safe trip during a reply on either bus, with each encoder's
+       fail-safe input forced to 3,000 clocks, and the reply after the
+       release
+     - ``test_rt_host.failsafe_trip``
+     - ``outcome.FAILSAFE``
    * - ``ENABLE`` cleared during a reply, and commands while it is clear
      - ``test_rt_host.enable_cleared_mid_message``
      - ``outcome.DISABLED``
@@ -261,6 +266,10 @@ Host, reset and straps
        in that cycle
      - ``test_rt_reset.access_in_first_cycle_after_reset``
      - none
+
+No legal reply reaches the fail-safe time (33 words last 42,240 clocks, the
+fail-safe 43,520), so the trip test forces a shorter fail-safe into both
+encoders through the hierarchy.
 
 Measurements
 ------------

@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import RisingEdge, Timer
 
 from axi import OKAY, AxiLite, Backpressure
@@ -11,6 +12,23 @@ from rt_model import COMMAND_SYNC, OUTCOME_NAMES, Call, Cmd, RtModel, RxWord, un
 from rt_regs import REGS, TABLE_BYTE, desc_byte, ram
 
 ENTRY_FIELDS = ("tag", "status", "command", "second", "data_addr", "words", "outcome", "bus", "broadcast")
+
+
+def find_scopes(root, names, depth=4):
+    """Instances below root that carry every one of the given port names."""
+    found = []
+
+    def walk(handle, level):
+        for child in handle:
+            if not isinstance(child, (HierarchyObject, HierarchyArrayObject)):
+                continue
+            if isinstance(child, HierarchyObject) and all(hasattr(child, name) for name in names):
+                found.append(child)
+            elif level < depth:
+                walk(child, level + 1)
+
+    walk(root, 0)
+    return found
 
 
 def strap_parity(address):

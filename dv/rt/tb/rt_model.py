@@ -260,6 +260,7 @@ class RtModel:
         self.buffers.reset()
         self.msg = None
         self.pending = []
+        self.failsafe = None
         self.replies = []
         self.ends = []
         self.entries = []
@@ -357,6 +358,11 @@ class RtModel:
             elif (msg.phase == "wait" and time >= self.reply_start(msg)
                   and not self.sync_before(msg, self.reply_start(msg))):
                 self.start_reply(msg)
+            elif msg.phase == "tx" and self.failsafe and msg.reply.end - msg.reply.start > self.failsafe \
+                    and time >= msg.reply.start + self.failsafe:
+                trip = msg.reply.start + self.failsafe
+                self.irq_status |= IRQ_FAILSAFE
+                self.finish(FAILSAFE, trip, cut=trip)
             elif msg.phase == "tx" and time >= msg.reply.end:
                 self.finish(self.valid_outcome(msg), msg.reply.end)
             elif msg.phase == "silent" and time >= msg.no_reply_end:

@@ -1,11 +1,12 @@
 import cocotb
+from cocotb.handle import Force, Release
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from axi import SLVERR
-from rt_bench import LOG_BASE, open_bench
+from rt_bench import LOG_BASE, find_scopes, open_bench
 from rt_buffers import PING_PONG, SINGLE, Config
 from rt_bus import cmd, data
-from rt_model import IRQ_LOG, IRQ_OVERFLOW
+from rt_model import IRQ_FAILSAFE, IRQ_LOG, IRQ_OVERFLOW
 from rt_regs import REGS, desc_byte
 
 ADDRESS = 19
@@ -230,4 +231,38 @@ async def enable_cleared_mid_message(dut):
     s = bench.soon()
     bench.send(bench.bc.send(1, [cmd(ADDRESS, 1, 0, 2)], s))
     await bench.check_round()
+    bench.finish()
+
+
+FORCED_FAILSAFE = 3000
+
+
+@cocotb.test()
+async def failsafe_trip(dut):
+    """The longest legal reply cannot reach the fail-safe time, so each
+    encoder's fail-safe input is forced to 3,000 clocks: a 4-word transmit
+    reply then trips, idles the pins, ends as FAILSAFE counted nowhere and
+    raises the FAILSAFE cause; the next command on that bus is answered,
+    and after the release the same transmit completes."""
+    bench = await open_bench(dut, ADDRESS)
+    await bench.descriptor(1, 13, Config(SINGLE, buffer0=0x300))
+    await bench.write_words(0x300, [0x1000 + k for k in range(4)])
+    await bench.set_irq_mask(IRQ_FAILSAFE)
+    encoders = find_scopes(dut.u_dut, ("failsafe_i", "tx_inh_o"))
+    if len(encoders) != 2:
+        raise AssertionError(f"expected two encoders below the block, found {[e._path for e in encoders]}")
+    for encoder in encoders:
+        encoder.failsafe_i.value = Force(FORCED_FAILSAFE)
+    bench.model.failsafe = FORCED_FAILSAFE
+    for bus in (0, 1):
+        bench.play([(bus, [cmd(ADDRESS, 1, 13, 4)]), (bus, [cmd(ADDRESS, 1, 0, 2)])])
+        ends = await bench.check_round()
+        bench.expect_outcomes(ends, ["FAILSAFE", "OK"], f"fail-safe trip on bus {bus}")
+    for encoder in encoders:
+        encoder.failsafe_i.value = Release()
+    bench.model.failsafe = None
+    await bench.clear_irq(IRQ_FAILSAFE)
+    bench.play([(0, [cmd(ADDRESS, 1, 13, 4)])])
+    ends = await bench.check_round()
+    bench.expect_outcomes(ends, ["OK"], "after the release")
     bench.finish()

@@ -1,8 +1,7 @@
 import cocotb
-from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from rt_bench import open_bench
+from rt_bench import find_scopes, open_bench
 from rt_buffers import SINGLE, Config
 from rt_bus import cmd, data
 
@@ -10,23 +9,6 @@ ADDRESS = 14
 PEER = 3
 DELIVERY_GUESS = 1190
 TARGET = 2
-
-
-def find_decoders(root, depth=4):
-    """Scopes below the block that carry a decoder's word_valid_o."""
-    found = []
-
-    def walk(handle, level):
-        for child in handle:
-            if not isinstance(child, (HierarchyObject, HierarchyArrayObject)):
-                continue
-            if isinstance(child, HierarchyObject) and hasattr(child, "word_valid_o") and hasattr(child, "rx_p_i"):
-                found.append(child)
-            elif level < depth:
-                walk(child, level + 1)
-
-    walk(root, 0)
-    return found
 
 
 async def decoder_of_bus(bench, decoders, bus):
@@ -116,7 +98,7 @@ async def supersede_abort_clocks(dut):
     reply; target at most two."""
     bench = await open_bench(dut, ADDRESS, resp_delay=320)
     await prepare(bench)
-    decoders = find_decoders(dut.u_dut)
+    decoders = find_scopes(dut.u_dut, ("word_valid_o", "rx_p_i"))
     if len(decoders) != 2:
         raise AssertionError(f"expected two decoders below the block, found {[d._path for d in decoders]}")
     by_bus = [await decoder_of_bus(bench, decoders, bus) for bus in (0, 1)]
