@@ -98,10 +98,11 @@ async def failed_message_never_current(dut):
 
 @cocotb.test()
 async def unlock_during_a_message(dut):
-    """An unlock between the command and the first data word of a receive
-    message is decided at its end: a valid end makes the written buffer
-    current, a failure after a data word keeps the current one, and a
-    superseding command before any data word flips to the earlier message."""
+    """An unlock 200 clocks after the command word of a receive message and
+    before its first data word is decided at its end: a valid end makes the
+    written buffer current, a failure after a data word keeps the current
+    one, and a superseding command before any data word flips to the
+    earlier message."""
     bench = await open_bench(dut, ADDRESS)
     await ping_pong(bench)
     bench.touched.add((0, SUBADDRESS))
@@ -117,7 +118,9 @@ async def unlock_during_a_message(dut):
         bench.send(bench.bc.send(0, words, s))
         if ending == "supersede":
             bench.send(bench.bc.send(1, [cmd(ADDRESS, 1, 0, 2)], s + 700))
-        await bench.sleep(s + 1184 + 100 - bench.now())
+        # more than 128 clocks after the command word, where the unlock is
+        # decided at the message end
+        await bench.sleep(s + 1184 + 200 - bench.now())
         await bench.set_lock(0, in_traffic=True)
         await bench.check_round()
         for base in BUFFERS:

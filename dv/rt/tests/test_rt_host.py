@@ -60,8 +60,9 @@ async def registers_reset_and_access(dut):
         await bench.axi.write(address, 1, expect=SLVERR)
     await bench.ram_write32(0x3FFC, 0xCAFEF00D)
     check.equal(await bench.ram_read32(0x3FFC), 0xCAFEF00D, "last RAM word")
+    await bench.ram_write32(0x3FF8, 0x11223344)
     await bench.ram_write32(0x3FF8, 0x0000AB00, strb=0x2)
-    check.equal(await bench.ram_read32(0x3FF8) >> 8 & 0xFF, 0xAB, "RAM byte strobe")
+    check.equal(await bench.ram_read32(0x3FF8), 0x1122AB44, "RAM byte strobe")
     for transmit, subaddress in ((0, 1), (1, 30), (0, 0)):
         await bench.axi.write(0x4000 + desc_byte(transmit, subaddress) + 8, 1, expect=SLVERR)
         await bench.axi.write(0x4000 + desc_byte(transmit, subaddress) + 12, 1, expect=SLVERR)
