@@ -586,8 +586,6 @@ class RtModel:
                         sent = max(0, min(sent, (msg.reply.cut - msg.reply.start) // WORD - 1))
                         end.loose += ("words", "data_addr")
                     msg.transfer.words_done = sent
-                elif outcome == SHUTDOWN:
-                    end.loose += ("words", "data_addr")
                 else:
                     msg.transfer.words_done = 0
             end.data_addr = msg.transfer.data_addr
