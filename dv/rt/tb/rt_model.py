@@ -215,6 +215,8 @@ class Message:
     mode_data: int = 0
     status: int = 0
     late: bool = False
+    saved_me_bcr: tuple = (False, False)
+    saved_last_command: tuple = (0, False)
 
 
 class RtModel:
@@ -432,7 +434,7 @@ class RtModel:
                 and other.rt == self.address and other.transmit):
             self.drop_for_sender(msg)
             self.cover["rtrt.sender_of_broadcast"] += 1
-            self.command(word, sender_of_broadcast=True)
+            self.command(word)
             return
         if mine:
             self.finish(WORD_COUNT, word.delivery)
@@ -467,7 +469,7 @@ class RtModel:
         self.last_command, self.last_command_valid = msg.saved_last_command
         self.msg = None
 
-    def command(self, word, sender_of_broadcast=False):
+    def command(self, word):
         cmd = Cmd(word.data)
         legal = not cmd.forbidden() and not self.table_bit(cmd.table_index)
         busy = bool(self.status_bits & 4)
@@ -497,14 +499,11 @@ class RtModel:
         msg.expected = cmd.words_in()
         msg.next_s = word.s + WORD
         if cmd.is_mode and cmd.field == 18:
-            msg.mode_data = self.last_command_before(msg)
+            msg.mode_data = msg.saved_last_command[0]
         if msg.expected:
             msg.phase = "rx"
         else:
             self.received_all(msg, word.s)
-
-    def last_command_before(self, msg):
-        return msg.saved_last_command[0]
 
     def received_all(self, msg, last_s):
         msg.p = last_s + SYNC_TO_PARITY
