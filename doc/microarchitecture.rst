@@ -270,7 +270,8 @@ spread leaves the grid alone. One outside it moves that edge of the spread
 out to the error and the grid by half that step, so the grid moves at most 8
 clocks for one crossing. The spread shrinks by one phase step (1/16 clock) at
 every crossing, so a frequency offset of the sender and a long run of
-crossings displaced one way are followed.
+crossings displaced one way are followed. A sender 0.1 % off the nominal bit
+rate moves its crossings by about 1.3 clocks a word.
 
 The correction is applied one clock after the crossing, which keeps the
 comparison off the phase adder. A slow crossing counts at the middle of its
@@ -283,8 +284,18 @@ displaced one way by the full jitter is followed by one displaced the other
 way, and such a crossing lies at the middle of its slot. Two rules place it.
 A crossing less than one clock after the middle of a bit's second half is
 taken for the late mid-bit crossing of that bit when no crossing has yet been
-taken for that point. A bit without its mid-bit crossing would be a
-Manchester error, so this choice is never wrong for a valid word.
+taken for that point. The same crossing can be the early boundary after a bit
+that has no mid-bit crossing, and the next crossing tells the two apart. After
+a late mid-bit crossing it comes within 33 clocks (a bit boundary) or 49
+clocks and more later (the next mid-bit crossing), while after an early
+boundary the next mid-bit crossing comes 34 to 48 clocks later. A next
+crossing 34 to 48 clocks later therefore gives the word a Manchester error.
+At exactly the jitter limit both readings can be sampled 48 clocks apart, and
+the word is then flagged, so a valid word can be lost there but an invalid one
+is not passed. When the crossing after an error bit is also early by the full
+limit, it follows 32 or 33 clocks later and the bit is still read as valid,
+as is a parity bit without its mid-bit crossing before a contiguous word. The
+parity check still applies to both.
 
 A crossing within half a clock of the middle of a bit's first half may be
 the bit's late first crossing or its early mid-bit crossing, and both

@@ -152,6 +152,7 @@ module ep_mnch_dec
   line_e half_level;
   logic held_resolve;
   line_e held_half;
+  logic mid_missed;
 
   // word being assembled
   chip_time_t tag_q;
@@ -413,7 +414,8 @@ module ep_mnch_dec
       .window_end_o  (window_end),
       .half_level_o  (half_level),
       .resolve_o     (held_resolve),
-      .resolve_half_o(held_half)
+      .resolve_half_o(held_half),
+      .mid_missed_o  (mid_missed)
   );
 
   // bit decision from the two half-bit levels
@@ -476,6 +478,9 @@ module ep_mnch_dec
     end else begin
       if (held_resolve) begin
         first_half_q <= held_half;
+      end
+      if (mid_missed) begin
+        err_manchester_q <= 1'b1;
       end
       if (sample) begin
         if (!slot[0]) begin

@@ -24,7 +24,8 @@ module ep_mnch_dec_grid
     output logic               window_end_o,
     output line_e              half_level_o,
     output logic               resolve_o,
-    output line_e              resolve_half_o
+    output line_e              resolve_half_o,
+    output logic               mid_missed_o
 );
 
   // a slot is one half-bit, numbered from the start of the sync, and the
@@ -81,6 +82,18 @@ module ep_mnch_dec_grid
   logic [SlotW-1:0] mid_slot_q;
   logic [SlotW-1:0] mid_slot_d;
 
+  // a late mid-bit crossing is followed within a half-bit by a bit boundary
+  // or after a half-bit and more by the next mid-bit crossing; a crossing in
+  // between shows that it was the early boundary after a bit without one
+  localparam int unsigned LateFirstClks = HalfBitClks + 2;
+  localparam int unsigned LateLastClks = 3 * HalfBitClks / 2;
+  localparam int unsigned LateW = $clog2(LateLastClks + (1 << LagW));
+  logic late_q;
+  logic late_d;
+  logic [LateW-1:0] late_age_q;
+  logic [LateW-1:0] late_age_d;
+  logic mid_missed;
+
   // crossing held between two readings
   localparam int unsigned DeferW = $clog2(HalfBitClks + 1);
   logic defer_q;
@@ -125,15 +138,28 @@ module ep_mnch_dec_grid
 
   // a crossing belongs to the nearest grid point, except that one within a
   // clock after the middle of a second half-bit is its late mid-bit crossing
-  // while that has not been seen; a bit without a mid-bit crossing is a
-  // Manchester error anyway, so this settles the tie where a run of early
-  // crossings meets a late one
+  // while that has not been seen, which settles the tie where a run of early
+  // crossings meets a late one; the next crossing checks that reading
   assign crossing_wrapped = (phase_q < PhaseW'({lag_i, FracW'(0)}));
   assign late_mid = follow_i && data_i && slot_q[0] && (mid_slot_q != slot_q)
                   && !crossing_wrapped && (crossing_phase >= HalfSlot)
                   && (crossing_phase < HalfSlot + PhaseStep);
   assign crossing_slot = (crossing_phase[PhaseW-1] && !crossing_wrapped && !late_mid)
                        ? slot_q + SlotW'(1) : slot_q;
+
+  assign mid_missed = late_q && follow_i && (late_age_q >= LateW'(lag_i) + LateW'(LateFirstClks))
+                    && (late_age_q <= LateW'(lag_i) + LateW'(LateLastClks));
+
+  always_comb begin
+    late_d = late_q;
+    late_age_d = (late_age_q == '1) ? late_age_q : late_age_q + LateW'(1);
+    if (late_mid) begin
+      late_d = 1'b1;
+      late_age_d = LateW'(lag_i) + LateW'(1);
+    end else if (follow_i || pinned_i || found_i) begin
+      late_d = 1'b0;
+    end
+  end
 
   // a crossing within half a clock of the middle of a bit's first half is the
   // bit's late first crossing or its early mid-bit crossing, and either fits
@@ -317,6 +343,8 @@ module ep_mnch_dec_grid
       mid_slot_q <= '0;
       defer_q <= 1'b0;
       defer_age_q <= '0;
+      late_q <= 1'b0;
+      late_age_q <= '0;
       defer_phase_q <= '0;
       defer_slot_q <= '0;
       defer_level_q <= LINE_IDLE;
@@ -330,6 +358,8 @@ module ep_mnch_dec_grid
       mid_slot_q <= mid_slot_d;
       defer_q <= defer_d && !blanked_i;
       defer_age_q <= defer_age_d;
+      late_q <= late_d && !blanked_i;
+      late_age_q <= late_age_d;
       if (defer_start) begin
         defer_phase_q <= crossing_phase;
         defer_slot_q  <= slot_q;
@@ -344,6 +374,7 @@ module ep_mnch_dec_grid
   assign half_level_o = half_level;
   assign resolve_o = defer_resolve;
   assign resolve_half_o = defer_half;
+  assign mid_missed_o = mid_missed;
 
 `ifndef SYNTHESIS
   logic checked;
@@ -377,6 +408,7 @@ module ep_mnch_dec_grid
 
   `EP_COVER(FoundLongFirstHalf_C, found_i && !found_pinned, clk_i, checked)
   `EP_COVER(LateMidCrossing_C, late_mid, clk_i, checked)
+  `EP_COVER(LateMidMissed_C, mid_missed, clk_i, checked)
   `EP_COVER(HeldFirstCrossing_C, defer_resolve && defer_first, clk_i, checked)
   `EP_COVER(HeldMidBitCrossing_C, defer_resolve && !defer_first, clk_i, checked)
   `EP_COVER(HeldTie_C, defer_resolve && (defer_age_q == defer_half_bit), clk_i, checked)
