@@ -1,7 +1,6 @@
 """Largest peak displacement at which every jitter pattern, plain, with slow
 crossings and from a sender off the nominal bit rate, still decodes with zero
-word errors. The target stays
-+-120 ns whatever this finds.
+word errors. The target stays +-120 ns whatever this finds.
 
 The search starts at the target and steps by 10 ns, up while every pattern
 passes and down while one fails, then narrows the last step to 2 ns. It
