@@ -16,6 +16,7 @@ rt/ep_rt_msg_timer.sv
 rt/ep_rt_msg_status.sv
 rt/ep_rt_msg_end.sv
 rt/ep_rt_msg_xfer.sv
+rt/ep_rt_msg_phase.sv
 rt/ep_rt_msg.sv
 rt/ep_rt_buf_state.sv
 rt/ep_rt_buf_data.sv

@@ -53,21 +53,10 @@ module ep_rt_msg
     output logic                         sync_o
 );
 
-  localparam int unsigned TimerW = 17;
+  localparam int unsigned TimerW = RtTimerW;
   localparam int unsigned SinceW = 2;
-
-  // the timer fires in the cycle before the pins, so the reply's sync starts
-  // at P + RESP_DELAY - MidSyncClks
-  localparam logic [TimerW-1:0] ReplyOffset = TimerW'(SyncToParityClks - MidSyncClks - 1);
-
-  // the next contiguous sync is confirmed one word and the confirmation delay
-  // after the last one; the margin covers the sender's jitter
-  localparam int unsigned WatchMarginClks = 64;
-  localparam logic [TimerW-1:0] WatchOffset = TimerW'(WordClks + DecConfirmDelay + WatchMarginClks);
-
-  // a status with S at Q is confirmed DecConfirmDelay after Q
-  localparam logic [TimerW-1:0] StatusLimitBase = TimerW'(SyncToParityClks);
-  localparam logic [TimerW-1:0] StatusDecideBase = TimerW'(SyncToParityClks + DecConfirmDelay);
+  localparam logic [TimerW-1:0] ReplyOffset = TimerW'(RtReplyOffset);
+  localparam logic [TimerW-1:0] WatchOffset = TimerW'(RtWatchOffset);
 
   // started this many cycles after the timer or later, R - P exceeds RESP_DELAY + 1
   localparam logic [SinceW-1:0] LateSince = SinceW'(3);
@@ -172,12 +161,8 @@ module ep_rt_msg
   command_t field;
   rx_word_t word;
   logic word_valid;
-  logic word_bad;
   logic sync_valid;
-  logic [TimerW-1:0] sync_age;
   logic active;
-  logic second_here;
-  status_t their_status;
 
   // decisions of this cycle
   logic timer_arm;
@@ -226,13 +211,8 @@ module ep_rt_msg
   assign field = command_t'(msg_q.word);
   assign word = dec_word_i[bus];
   assign word_valid = dec_word_valid_i[bus];
-  assign word_bad = word.err_manchester || word.err_parity || word.err_bit_count;
   assign sync_valid = dec_sync_valid_i[bus];
-  assign sync_age = dec_sync_tag_i[bus][TimerW-1:0] - second_tag_q;
-  assign their_status = status_t'(word.data);
   assign active = (phase_q != MSG_IDLE) && (phase_q != MSG_SUPERSEDED);
-  assign second_here = second_valid_i && (second_i.bus == bus) && !rtrt_q && !msg_q.mode &&
-      !field.transmit && (rx_left_q == msg_q.words);
 
   // status word of the reply
   always_comb begin
@@ -290,141 +270,56 @@ module ep_rt_msg
   end
 
   // phase sequence of the current message
-  always_comb begin
-    phase_d = phase_q;
-    rx_left_d = rx_left_q;
-    rtrt_d = rtrt_q;
-    second_word_d = second_word_q;
-    second_tag_d = second_tag_q;
-    status_sent_d = status_sent_q;
-    late_d = late_q;
-    shadow_d = shadow_q;
-    quiet_d = quiet_q;
-    timer_arm = 1'b0;
-    timer_base = '0;
-    timer_offset = '0;
-    timer_cancel = 1'b0;
-    found = 1'b0;
-    found_outcome = RT_OK;
-    natural_end = 1'b0;
-    rx_take = 1'b0;
-
-    unique case (phase_q)
-      MSG_RECEIVE: begin
-        if (sync_valid) begin
-          timer_cancel = 1'b1;
-        end
-        if (word_valid) begin
-          if (second_here) begin
-            phase_d = MSG_RTRT_WAIT;
-            rtrt_d = 1'b1;
-            second_word_d = second_i.word;
-            second_tag_d = second_i.tag[TimerW-1:0];
-            timer_arm = 1'b1;
-            timer_base = second_i.tag[TimerW-1:0];
-            timer_offset = StatusDecideBase + TimerW'(rtrt_timeout_q);
-          end else if (word_bad || (word.sync == SYNC_CMD)) begin
-            found = 1'b1;
-            found_outcome = RT_DATA_ERROR;
-          end else if (!word.contiguous) begin
-            found = 1'b1;
-            found_outcome = RT_WORD_COUNT;
-          end else begin
-            rx_take = 1'b1;
-            rx_left_d = rx_left_q - word_count_t'(1);
-            timer_arm = 1'b1;
-            timer_base = word.tag[TimerW-1:0];
-            if (rx_left_q == word_count_t'(1)) begin
-              phase_d = MSG_REPLY_WAIT;
-              timer_offset = ReplyOffset + TimerW'(resp_delay_q);
-            end else begin
-              timer_offset = WatchOffset;
-              if (!dec_receiving_i[bus]) begin
-                found = 1'b1;
-                found_outcome = RT_WORD_COUNT;
-              end
-            end
-          end
-        end else if (!dec_receiving_i[bus] || timer_fire) begin
-          found = 1'b1;
-          found_outcome = RT_WORD_COUNT;
-        end
-      end
-
-      // the transmitting rt's status counts when its S is at or before Q
-      MSG_RTRT_WAIT: begin
-        if (sync_valid) begin
-          timer_cancel = 1'b1;
-          if (sync_age <= StatusLimitBase + TimerW'(rtrt_timeout_q)) begin
-            phase_d = MSG_RTRT_WORD;
-          end else begin
-            found = 1'b1;
-            found_outcome = RT_NO_STATUS;
-          end
-        end else if (timer_fire) begin
-          found = 1'b1;
-          found_outcome = RT_NO_STATUS;
-        end
-      end
-
-      MSG_RTRT_WORD: begin
-        if (word_valid) begin
-          if (word_bad || (word.sync != SYNC_CMD) || their_status.message_error ||
-              their_status.busy || (their_status.rt != second_word_q[15:11])) begin
-            found = 1'b1;
-            found_outcome = RT_BAD_STATUS;
-          end else begin
-            phase_d = MSG_RECEIVE;
-            timer_arm = 1'b1;
-            timer_base = word.tag[TimerW-1:0];
-            timer_offset = WatchOffset;
-          end
-        end
-      end
-
-      // an extra word's sync ends the message; other line activity holds the reply
-      // a broadcast is complete once the line has gone idle after its last
-      // word, so the next message may start before the broadcast's end
-      MSG_REPLY_WAIT: begin
-        if (!dec_receiving_i[bus]) begin
-          quiet_d = 1'b1;
-        end
-        if (sync_valid && !shadow_q && !(msg_q.broadcast && quiet_q)) begin
-          found = 1'b1;
-          found_outcome = RT_WORD_COUNT;
-        end else if (reply_q) begin
-          if (enc_started_i[bus]) begin
-            phase_d = MSG_TRANSMIT;
-            status_sent_d = 1'b1;
-            late_d = (since_q == LateSince);
-          end
-        end else if (shadow_q) begin
-          natural_end = timer_fire;
-        end else if (release_now && (!dec_hold_i[bus] || (msg_q.broadcast && quiet_q))) begin
-          if (shut_q) begin
-            shadow_d = 1'b1;
-            timer_arm = 1'b1;
-            timer_base = time_i[TimerW-1:0] + TimerW'(1);
-            timer_offset = shadow_clocks;
-          end else begin
-            natural_end = 1'b1;
-          end
-        end
-      end
-
-      MSG_TRANSMIT: begin
-        if (enc_failsafe_i[bus]) begin
-          found = 1'b1;
-          found_outcome = RT_FAILSAFE;
-        end else if (enc_end_i[bus]) begin
-          natural_end = 1'b1;
-        end
-      end
-
-      default: begin
-      end
-    endcase
-  end
+  ep_rt_msg_phase u_phase (
+      .time_i         (time_i),
+      .phase_i        (phase_q),
+      .msg_i          (msg_q),
+      .rx_left_i      (rx_left_q),
+      .rtrt_i         (rtrt_q),
+      .second_word_i  (second_word_q),
+      .second_tag_i   (second_tag_q),
+      .status_sent_i  (status_sent_q),
+      .late_i         (late_q),
+      .shadow_i       (shadow_q),
+      .quiet_i        (quiet_q),
+      .reply_i        (reply_q),
+      .shut_i         (shut_q),
+      .broadcast_i    (msg_q.broadcast),
+      .resp_delay_i   (resp_delay_q),
+      .rtrt_timeout_i (rtrt_timeout_q),
+      .shadow_clocks_i(shadow_clocks),
+      .release_i      (release_now),
+      .late_start_i   (since_q == LateSince),
+      .timer_fire_i   (timer_fire),
+      .sync_valid_i   (sync_valid),
+      .sync_tag_i     (dec_sync_tag_i[bus]),
+      .word_valid_i   (word_valid),
+      .word_i         (word),
+      .hold_i         (dec_hold_i[bus]),
+      .receiving_i    (dec_receiving_i[bus]),
+      .second_valid_i (second_valid_i),
+      .second_i       (second_i),
+      .started_i      (enc_started_i[bus]),
+      .failsafe_i     (enc_failsafe_i[bus]),
+      .end_i          (enc_end_i[bus]),
+      .phase_o        (phase_d),
+      .rx_left_o      (rx_left_d),
+      .rtrt_o         (rtrt_d),
+      .second_word_o  (second_word_d),
+      .second_tag_o   (second_tag_d),
+      .status_sent_o  (status_sent_d),
+      .late_o         (late_d),
+      .shadow_o       (shadow_d),
+      .quiet_o        (quiet_d),
+      .timer_arm_o    (timer_arm),
+      .timer_base_o   (timer_base),
+      .timer_offset_o (timer_offset),
+      .timer_cancel_o (timer_cancel),
+      .found_o        (found),
+      .found_outcome_o(found_outcome),
+      .natural_end_o  (natural_end),
+      .rx_take_o      (rx_take)
+  );
 
   // a superseding command freezes the message unless it ends in the same cycle
   assign freeze = active && (|supersede_i) && !natural_end;
@@ -783,7 +678,7 @@ module ep_rt_msg
 
   // fields not needed here
   logic unused_fields;
-  assign unused_fields = ^{cfg_i.broadcast_enable, field.rt, field.count, their_status,
+  assign unused_fields = ^{cfg_i.broadcast_enable, field.rt, field.count,
                            cmd_field.rt, cmd_field.subaddress};
 
   // state seen by the host

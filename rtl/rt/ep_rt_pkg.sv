@@ -30,6 +30,18 @@ package ep_rt_pkg;
   localparam int unsigned RtFailsafeClks = 43520;
   localparam int unsigned RtGapClks = 0;
 
+  // message engine timer: its targets lie within 2^16 clocks of the arming
+  // cycle; a reply's timer fires in the cycle before its sync reaches the
+  // pins, the next contiguous sync is due one word and the confirmation
+  // delay after the last, and an RT-RT status with S at Q is confirmed
+  // DecConfirmDelay after Q
+  localparam int unsigned RtTimerW = 17;
+  localparam int unsigned RtReplyOffset = SyncToParityClks - MidSyncClks - 1;
+  localparam int unsigned RtWatchMarginClks = 64;
+  localparam int unsigned RtWatchOffset = WordClks + DecConfirmDelay + RtWatchMarginClks;
+  localparam int unsigned RtStatusLimitBase = SyncToParityClks;
+  localparam int unsigned RtStatusDecideBase = SyncToParityClks + DecConfirmDelay;
+
   // event log
   localparam int unsigned RtLogTagW = 48;
   localparam int unsigned RtLogSizeW = 4;
