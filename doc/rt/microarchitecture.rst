@@ -138,12 +138,14 @@ A command that has raised the strobe is always handed over, even when
 Message engine
 --------------
 
-``ep_rt_msg`` runs one message at a time and is split into five modules.
+``ep_rt_msg`` runs one message at a time and is split into six modules.
 
 ===================== ============================================================
 Module                Contents
 ===================== ============================================================
-``ep_rt_msg``         phases, word checks, encoder exchange, end records
+``ep_rt_msg``         message registers, supersede and ends, encoder exchange, end
+                      records
+``ep_rt_msg_phase``   phase sequence, receive and RT-RT word checks, timer requests
 ``ep_rt_msg_xfer``    start, receive word and end exchange with the buffer manager
 ``ep_rt_msg_timer``   one-shot timer with a target in chip time
 ``ep_rt_msg_status``  ME, BCR, shutdowns, terminal flag inhibit, last command and
