@@ -118,6 +118,41 @@ Messages and buffers
        sends it
      - ``test_rt_buffers.swap_never_during_a_message``
      - ``subaddress.tx.own``
+   * - a ``swap_toggle`` write at every cycle from 16 before to 80 after the
+       end of a ping-pong transmit command word, then every 16 cycles to past
+       the reply start, with the buffer sent, ``current`` and
+       ``swap_applied``
+     - ``test_rt_modes.swap_swept_across_a_transmit_command``
+     - ``subaddress.tx.own``
+   * - an unlock at every cycle from 24 before to 40 after the valid end of
+       a ping-pong receive while the other buffer holds a locked message
+     - ``test_rt_modes.unlock_swept_across_a_commit``
+     - ``subaddress.rx.own``
+   * - a superseding command and reset remote terminal on the other bus,
+       and reset remote terminal in place of a data word, in the middle of a
+       single, ping-pong and circular message in each direction
+     - ``test_rt_modes.interruptions_in_every_mode``
+     - ``supersede.rx``, ``supersede.tx_data``, ``mode.8.tx.own``
+   * - a descriptor rewritten (addresses, mode, swap) while its message
+       runs, in each mode and direction
+     - ``test_rt_modes.descriptor_rewritten_during_a_message``
+     - ``subaddress.rx.own``, ``subaddress.tx.own``
+   * - ``rst_ni`` while receiving data, while replying and just after a
+       commit in ping-pong traffic, every state row after the post-reset
+       pass, and the first messages after ``ENABLE``
+     - ``test_rt_modes.reset_in_ping_pong_traffic``
+     - ``subaddress.rx.own``, ``subaddress.tx.own``
+   * - receive and transmit rings of 1, 8 and 16 words wrapped at least
+       twice, with messages that end at the ring end or pass it twice, read
+       by the host during each message
+     - ``test_rt_rings.ring_wrapped_twice``
+     - ``subaddress.rx.own``, ``subaddress.tx.own``
+   * - random traffic with parity errors and superseding commands to
+       subaddresses in all three modes while the host locks and reads the
+       receive ping-pong buffers and swaps a transmit one; every locked read
+       equals the model's current buffer, a whole message
+     - ``test_rt_rings.host_never_reads_a_torn_buffer``
+     - ``outcome.DATA_ERROR``, ``outcome.SUPERSEDED``
    * - host reads of a ping-pong current buffer, a transmit buffer and the
        registers while messages run on both buses
      - ``test_rt_host.host_reads_while_traffic_runs``
