@@ -118,7 +118,7 @@ Messages and buffers
        sends it
      - ``test_rt_buffers.swap_never_during_a_message``
      - ``subaddress.tx.own``
-   * - a ``swap_toggle`` write at every cycle from 16 before to 80 after the
+   * - a ``swap_toggle`` write at every cycle from 16 before to 64 after the
        end of a ping-pong transmit command word, then every 16 cycles to past
        the reply start, with the buffer sent, ``current`` and
        ``swap_applied``

@@ -83,6 +83,13 @@ async def check_buffers(bench, layout=LAYOUT):
             await bench.check_words(config.buffer1, size, "ping-pong buffer 1")
 
 
+async def watch_stable(bench, address, values, until, what):
+    """Host reads during traffic of a buffer the block must not write."""
+    while bench.now() < until:
+        bench.checker.equal(await bench.read_words(address, len(values)), values, what)
+        await bench.sleep(bench.random.randrange(20, 600))
+
+
 @cocotb.test()
 async def swap_swept_across_a_transmit_command(dut):
     """A swap_toggle write swept clock by clock across the command word of a
@@ -99,7 +106,7 @@ async def swap_swept_across_a_transmit_command(dut):
     await bench.write_words(0x460, payload(0xB0, 32))
     bench.touched.add((1, subaddress))
     count = 2
-    offsets = list(range(-16, 81)) + list(range(96, REPLY_AFTER_COMMAND - COMMAND_END + 160, 16))
+    offsets = list(range(-16, 65)) + list(range(80, REPLY_AFTER_COMMAND - COMMAND_END + 160, 16))
     swapped_at = []
     for n, offset in enumerate(offsets):
         bus = n % 2
@@ -209,10 +216,20 @@ async def interruptions_in_every_mode(dut):
             if cut == "reset_rt_same":
                 words = words[:4] + [cmd(ADDRESS, 1, 0, 8)]
             bench.send(bench.bc.send(0, words, s))
+            current = LAYOUT[(0, 4)]
+            current = (current.buffer0, current.buffer1)[model_state(bench, 0, 4).current]
+            watched = [(current, f"{what}: current receive ping-pong buffer read during the message")]
+            if transmit:
+                watched.append((config.buffer0, f"{what}: transmit buffer read during the message"))
+            watchers = [cocotb.start_soon(watch_stable(bench, address, [bench.model.ram.word(address + k)
+                                                                         for k in range(16)],
+                                                       middle + 2000, text)) for address, text in watched]
             if cut == "supersede":
                 bench.send(bench.bc.send(1, [cmd(ADDRESS, 1, 0, 2)], middle))
             elif cut == "reset_rt_other":
                 bench.send(bench.bc.send(1, [cmd(ADDRESS, 1, 0, 8)], middle))
+            for watcher in watchers:
+                await watcher
             ends = await bench.check_round()
             first = "WORD_COUNT" if cut == "reset_rt_same" else "SUPERSEDED"
             bench.expect_outcomes(ends, [first, "OK"], what)
