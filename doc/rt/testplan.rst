@@ -138,8 +138,9 @@ Messages and buffers
      - ``test_rt_modes.descriptor_rewritten_during_a_message``
      - ``subaddress.rx.own``, ``subaddress.tx.own``
    * - ``rst_ni`` while receiving data, while replying and just after a
-       commit in ping-pong traffic, every state row after the post-reset
-       pass, and the first messages after ``ENABLE``
+       commit in ping-pong traffic with a lock held, ``LOCK`` and every
+       state row after the post-reset pass, and the first messages after
+       ``ENABLE``
      - ``test_rt_modes.reset_in_ping_pong_traffic``
      - ``subaddress.rx.own``, ``subaddress.tx.own``
    * - receive and transmit rings of 1, 8 and 16 words wrapped at least

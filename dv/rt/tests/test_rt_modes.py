@@ -5,7 +5,7 @@ from rt_bench import LOG_BASE, LOG_SIZE, open_bench
 from rt_buffers import CIRCULAR, PING_PONG, SINGLE, Config
 from rt_bus import cmd, data
 from rt_model import Call
-from rt_regs import desc_byte, ram
+from rt_regs import REGS, desc_byte, ram
 
 ADDRESS = 12
 RESP_DELAY = 384
@@ -294,8 +294,8 @@ async def descriptor_rewritten_during_a_message(dut):
 @cocotb.test()
 async def reset_in_ping_pong_traffic(dut):
     """rst_ni in the middle of ping-pong traffic (receiving data, replying,
-    and just after a commit), with a transmit swap requested in the
-    descriptor: after the post-reset pass every state row reads 0, the RAM
+    and just after a commit), with the receive subaddress locked and a
+    transmit swap requested in the descriptor: after the post-reset pass every state row reads 0, the RAM
     is kept, and the first messages after ENABLE use buffer 1 for a receive
     and apply the pending swap for a transmit."""
     bench = await open_bench(dut, ADDRESS)
@@ -307,6 +307,7 @@ async def reset_in_ping_pong_traffic(dut):
         config = LAYOUT[(1, 4)]
         config.swap_toggle = not config.swap_toggle
         await write_in_traffic(bench, desc_byte(1, 4), config.pack() & 0xFFFFFFFF)
+        await bench.set_lock(1 << 4, in_traffic=True)
         first = bench.soon()
         starts = [first + n * (1280 * (COUNT + 2) + REPLY_AFTER_COMMAND + 2000) for n in range(len(script))]
         if point == "receive_data":
@@ -331,6 +332,7 @@ async def reset_in_ping_pong_traffic(dut):
         dut.rst_n.value = 1
         bench.forget()
         await bench.wait_ready()
+        check.equal(await bench.read(REGS.RegLock), 0, f"{point}: LOCK after reset")
         for index in range(64):
             row = await bench.ram_read64(16 * index + 8)
             check.equal(row, 0, f"{point}: state row {index} after the post-reset pass")
