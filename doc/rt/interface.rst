@@ -34,7 +34,7 @@ Port                         Dir   Description
 ``rt_addr_i[4:0]``           in    RT address straps, asynchronous, static in use
 ``rt_addr_par_i``            in    strap parity, odd over the six strap bits
 ``s_axi_*``                  \-    AXI4-Lite slave, as on the bus controller
-``chip_time_i[63:0]``        in    chip time, synchronous to ``clk_i``
+``chip_time_i[63:0]``        in    chip time, a count of ``clk_i`` cycles
 ``irq_o``                    out   interrupt, registered level
 ``sync_o``                   out   one-clock pulse for each synchronize mode code
 ============================ ===== ====================================================
