@@ -346,8 +346,10 @@ byte ``16 * index``. Its first 8-byte row is the configuration, written by
 the host. Its second row is the state, written by the block. Broadcast
 receive data uses the subaddress's receive descriptor. Descriptors of
 subaddresses 0 and 31 are not used. A descriptor is read when its command is
-validated, so a host write applies from the next command to that
-subaddress whose word ends after the write response.
+validated. A host write applies to every command whose word ends after the
+write response. A write answered in the 128 clocks after the End of a
+command word may or may not apply to that command, and a write answered
+later applies from the next command.
 
 Configuration row
 ~~~~~~~~~~~~~~~~~
@@ -449,7 +451,9 @@ Circular mode
 
 The ring is ``2 ^ ring_log2`` words at ``buffer0`` with its low ``ring_log2``
 bits taken as 0. Data word ``k`` of a message is at ring offset
-``(ring_pointer + k) mod size``. A valid receive message is appended and a
+``(ring_pointer + k) mod size``, where the pointer is taken modulo the
+ring size, so a rewrite that shrinks the ring keeps the pointer's low bits.
+A valid receive message is appended and a
 valid transmit message sends the next words. At a valid end the pointer
 advances by the word count, and ``wrap_count`` adds the number of times it
 passed the end of the ring. An error or a superseding command leaves the
@@ -633,8 +637,9 @@ Requests that meet
 Requests                                       Outcome
 ============================================== =================================================
 host write of a configuration row or table     a command whose word ends after the write
-bit, and a command                             response uses the new value; before it, the
-                                               order is free
+bit, and a command                             response uses the new value; a response in
+                                               the 128 clocks after its End may or may not
+                                               apply, a later one does not
 ``LOCK`` write and a commit of that            the commit is applied first, then the lock;
 subaddress                                     the write response waits for both
 unlock and a valid end in one cycle            the end, then the unlock
