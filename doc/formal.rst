@@ -191,3 +191,84 @@ timeout. The retry proof does not check the first bus against the health
 table, the ping-pong buffer or the health events. The content of the log rows
 is checked only to 18 clocks from reset. The decoder, the sequencer, the
 health table and the descriptor commit have no proof.
+
+Remote terminal buffer manager
+------------------------------
+
+The ping-pong rules of ``ep_rt_buf`` decide whether the host can ever read a
+torn buffer, and they hinge on races between a message end, a ``LOCK`` write
+and the state-row writer that random traffic meets rarely. They are proved on
+the unit alone with the harness ``rt_buf_formal`` and the observer
+``rt_buf_observer``.
+
+The harness gives the unit a RAM port whose grant is free in every cycle and
+whose reads return two cycles after their grant. Read data is free, except
+that the receive configuration row of one followed subaddress reads the same
+value every time. The followed subaddress (1 or 2) is chosen by the proof and
+then held. The observer follows that subaddress's receive and transmit
+descriptors from the unit's ports and its descriptor flops.
+
+The proof runs at a small size: commands go to subaddresses 1 and 2 only,
+with one to three data words, and ``LOCK`` writes set only bits 1 and 2. The
+unit's widths are those of the product, so the other 60 descriptors are
+present and are shown to stay at their reset values.
+
+================== ============================================================
+Neighbour          Assumed
+================== ============================================================
+message engine     a start is raised only when no message runs and is held
+                   unchanged or dropped after one cycle; an end follows the
+                   start's done, is held with the same commit or dropped after
+                   one cycle; a receive word comes only while its message runs
+                   and before its end, never beyond the word count and never
+                   while the previous word's write waits for its grant; a
+                   receive end commits only after every word
+host unit          a ``LOCK`` request stays raised with the same value until
+                   its done
+================== ============================================================
+
+========================= ======================================== =============
+Property                  Rule                                     Result
+========================= ======================================== =============
+rt_rx_other_buffer        a ping-pong receive starts at the buffer proved, k = 8
+                          that is not current
+rt_rx_write_place         each receive word is written to the lane proved, k = 8
+                          of word ``k`` of that buffer while the
+                          current buffer is the one of the start
+rt_rx_whole               the receive buffer becomes current only  proved, k = 8
+                          when no word has been written to it
+                          since the last commit
+rt_tx_sends_current       a ping-pong transmit starts at the       proved, k = 8
+                          current buffer after any swap
+rt_tx_buffer_stable       the transmit buffer does not change from proved, k = 8
+                          the start to ``end_done``
+rt_lock_after_rows        a ``LOCK`` done that changes the lock    proved, k = 8
+                          bit comes after the full state row of a
+                          commit decided before or with the write,
+                          and after a state row that carries the
+                          flip of its own unlock
+rt_row_mirror             every state row written carries the      proved, k = 8
+                          descriptor's flops of that cycle
+========================= ======================================== =============
+
+Eighteen strengthening lemmas (``rt_lemma_*``) tie the harness's handshake
+flags and the observer to the unit's state register, the data mover, the read
+owner pipeline, the lock register and the dirty and waiting bits. They name
+internal registers and state codes of ``ep_rt_buf`` and must follow it. The
+cover task reaches a flip at a commit, a flip at an unlock, a transmit swap
+and a ``LOCK`` write raised while a commit is decided, each within 13 clocks.
+
+``rt_buf_bench`` drives the same harness in ``tb_formal`` with random traffic
+that keeps these assumptions, and the twins in ``rt_buf_sva`` check the
+observer's results as concurrent assertions. The test also requires messages,
+both kinds of flip, swaps and ``LOCK`` writes behind a decided commit to be
+reached.
+
+``make formal-rt_buf`` runs the proof and cover tasks, in about 20 seconds of
+processor time, and ``make formal`` includes it.
+
+The rule on ``LOCK`` is proved for ping-pong descriptors only. A single-mode
+receive commit changes no flop, so a ``LOCK`` done can come before its state
+row (message count and tag) is written. The proof does not cover
+circular-mode pointers, the data words themselves or more than two
+subaddresses.

@@ -6,6 +6,10 @@ FORMAL_SEED ?= $(if $(SEED),$(SEED),1)
 FORMAL_RUN = $(if $(SIM_RUN),$(SIM_RUN),tools/cocotb-run.sh)
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS)) formal-sva
 
+# remote terminal buffer manager
+FORMAL_PROOFS += rt_buf
+FORMAL_TARGETS += formal-rt_buf
+
 .PHONY: formal $(FORMAL_TARGETS)
 
 # every proof runs, and the target fails at the end if any failed or was

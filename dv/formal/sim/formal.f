@@ -22,4 +22,12 @@ ep_retry_sva.sv
 ep_retry_bench.sv
 ep_log_sva.sv
 ep_log_bench.sv
+../../../rtl/rt/ep_rt_pkg.sv
+../../../rtl/rt/ep_rt_buf_state.sv
+../../../rtl/rt/ep_rt_buf_data.sv
+../../../rtl/rt/ep_rt_buf.sv
+../rt_buf_observer.sv
+../rt_buf_formal.sv
+rt_buf_sva.sv
+rt_buf_bench.sv
 tb_formal.sv

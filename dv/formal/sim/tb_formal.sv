@@ -103,4 +103,20 @@ module tb_formal;
       .restarts_o(log_restarts)
   );
 
+  logic [31:0] buf_messages;
+  logic [31:0] buf_commit_flips;
+  logic [31:0] buf_lock_flips;
+  logic [31:0] buf_swaps;
+  logic [31:0] buf_lock_waits;
+
+  rt_buf_bench u_buf_bench (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .messages_o    (buf_messages),
+      .commit_flips_o(buf_commit_flips),
+      .lock_flips_o  (buf_lock_flips),
+      .swaps_o       (buf_swaps),
+      .lock_waits_o  (buf_lock_waits)
+  );
+
 endmodule

@@ -30,6 +30,11 @@ async def random_traffic(dut):
         "log entries dropped by a full ring": dut.log_drops.value.to_unsigned(),
         "log write index wraps": dut.log_wraps.value.to_unsigned(),
         "log restarts during an entry": dut.log_restarts.value.to_unsigned(),
+        "buffer manager messages": dut.buf_messages.value.to_unsigned(),
+        "buffer flips at a commit": dut.buf_commit_flips.value.to_unsigned(),
+        "buffer flips at an unlock": dut.buf_lock_flips.value.to_unsigned(),
+        "buffer transmit swaps": dut.buf_swaps.value.to_unsigned(),
+        "lock writes behind a decided commit": dut.buf_lock_waits.value.to_unsigned(),
     }
     for name, count in reached.items():
         dut._log.info("%s: %d", name, count)
