@@ -22,10 +22,26 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = Path(__file__).resolve().parent / "mutants.tsv"
-WAIVED = Path(__file__).resolve().parent / "waived.tsv"
-EQUIVALENT = Path(__file__).resolve().parent / "equivalent.tsv"
-FILELIST = ROOT / "rtl" / "ep_bc.f"
+HERE = Path(__file__).resolve().parent
+# each block's tables (same columns), file list, top and copy folder prefix
+BLOCKS = {
+    "bc": {"tables": "", "filelist": "ep_bc.f", "top": "top/ep_bc.sv", "copy": "m"},
+    "rt": {"tables": "rt_", "filelist": "ep_rt.f", "top": "rt/ep_rt.sv", "copy": "rt-m"},
+}
+
+
+def select(block):
+    global TABLE, WAIVED, EQUIVALENT, FILELIST, TOP, COPY
+    chosen = BLOCKS[block]
+    TABLE = HERE / f"{chosen['tables']}mutants.tsv"
+    WAIVED = HERE / f"{chosen['tables']}waived.tsv"
+    EQUIVALENT = HERE / f"{chosen['tables']}equivalent.tsv"
+    FILELIST = ROOT / "rtl" / chosen["filelist"]
+    TOP = ROOT / "rtl" / chosen["top"]
+    COPY = chosen["copy"]
+
+
+select("bc")
 FORMAL_POWER = ROOT / "dv" / "formal" / "ep_formal_power.sv"
 COPY_DIRS = ["rtl", "dv", "sw", "tools", "syn", "Makefile"]
 
@@ -38,7 +54,7 @@ def load(path):
 
 
 def make_copy(row):
-    work = ROOT / "build" / "mutants" / f"m{int(row['id']):02d}"
+    work = ROOT / "build" / "mutants" / f"{COPY}{int(row['id']):02d}"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for name in COPY_DIRS:
@@ -149,7 +165,7 @@ def prove(row, work, timeout):
 
     # the rest of the RTL, unchanged, for the unit's submodules; the top is left out
     listed = [ROOT / "rtl" / name for name in FILELIST.read_text().split()]
-    others = [path for path in listed if path not in (ROOT / row["file"], ROOT / "rtl" / "top" / "ep_bc.sv")]
+    others = [path for path in listed if path not in (ROOT / row["file"], TOP)]
     sources = " ".join(str(path) for path in others + [gold, gate, FORMAL_POWER, miter])
     (proof / "miter.sby").write_text(
         "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
@@ -193,11 +209,13 @@ def run(row, timeout, proved=False):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="bc")
     parser.add_argument("--units", nargs="*", help="run only the rows of these units")
     parser.add_argument("--ids", nargs="*", type=int)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
+    select(args.block)
 
     rows = load(TABLE)
     if not rows:
