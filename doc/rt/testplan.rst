@@ -283,6 +283,11 @@ Host, reset and straps
        release
      - ``test_rt_host.failsafe_trip``
      - ``outcome.FAILSAFE``
+   * - ``SYNC_TAG_HI`` after reset, and the high half latched by a
+       ``SYNC_TAG_LO`` read while a synchronize mode code moves the tag
+       across a 2^32 boundary
+     - ``test_rt_host.sync_tag_high_half_latched``
+     - ``mode.1.tx.own``
    * - ``ENABLE`` cleared during a reply, and commands while it is clear
      - ``test_rt_host.enable_cleared_mid_message``
      - ``outcome.DISABLED``

@@ -441,11 +441,11 @@ DATA_FIRST = 0x300
 DATA_END = 0x1800
 
 
-async def open_bench(dut, address=5, broadcast=True, dbc=False, resp_delay=None):
+async def open_bench(dut, address=5, broadcast=True, dbc=False, resp_delay=None, time=None):
     """A started, reset and enabled terminal with a clean table, clean
     descriptors and a 64-entry log."""
     bench = RtBench(dut)
-    await bench.start(address)
+    await bench.start(address, time)
     await bench.wait_ready()
     await bench.clear_table()
     await bench.clear_descriptors()

@@ -143,6 +143,7 @@ class Buffers:
         if mode == CIRCULAR:
             size = 1 << config.ring_log2
             base = config.buffer0 & ~(size - 1)
+            state.ring_pointer %= size
             addresses = [(base + (state.ring_pointer + k) % size) & ADDR_MASK for k in range(count)]
         elif mode == PING_PONG:
             if transmit and config.swap_toggle != state.swap_applied:

@@ -267,3 +267,26 @@ async def failsafe_trip(dut):
     ends = await bench.check_round()
     bench.expect_outcomes(ends, ["OK"], "after the release")
     bench.finish()
+
+
+@cocotb.test()
+async def sync_tag_high_half_latched(dut):
+    """SYNC_TAG_HI reads 0 after reset, and otherwise the high half latched
+    by the last SYNC_TAG_LO read, even when a synchronize mode code moves
+    the tag across a 2^32 boundary of the chip time in between."""
+    boundary = 5 << 32
+    bench = await open_bench(dut, ADDRESS, time=boundary - 60_000)
+    check = bench.checker
+    check.equal(await bench.read(REGS.RegSyncTagHi), 0, "SYNC_TAG_HI after reset")
+    bench.play([(0, [cmd(ADDRESS, 1, 0, 1)])])
+    await bench.check_round()
+    first = bench.model.sync_tag
+    check.equal(first >> 32, 4, "the first tag lies below the boundary")
+    check.equal(await bench.read(REGS.RegSyncTagLo), first & 0xFFFFFFFF, "SYNC_TAG_LO of the first tag")
+    await bench.sleep(boundary + 100 - bench.now())
+    bench.play([(1, [cmd(ADDRESS, 1, 0, 1)])])
+    await bench.settle()
+    check.equal(await bench.read(REGS.RegSyncTagHi), 4, "SYNC_TAG_HI as latched before the second tag")
+    await bench.check_round()
+    check.equal(bench.model.sync_tag >> 32, 5, "the second tag lies above the boundary")
+    bench.finish()
