@@ -2,9 +2,11 @@
 """Run each mutant of the table against its test on a copy of the repository.
 
 These are deliberate test bugs. Each is applied to a copy under
-build/mutants, never to the product. A mutant is killed when its test fails
-with results (a failed check, an assertion or the testbench's cycle
-watchdog). A build error or a wall-clock time-out is not a kill.
+build/mutants, never to the product. A row names a make target, and may name
+one test case of it as target:case, which alone is run. A mutant is killed
+when that test fails with results (a failed check, an assertion or the
+testbench's cycle watchdog). A build error, a wall-clock time-out or a named
+case that did not run is not a kill.
 
 A mutant listed in equivalent.tsv is instead proved equal to the original
 unit at the unit's outputs from reset, by a miter that holds both copies. It
@@ -14,10 +16,13 @@ fails.
 import argparse
 import concurrent.futures
 import csv
+import json
+import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
@@ -81,12 +86,20 @@ def make_copy(row):
 def results_of(work):
     found = list((work / "build").rglob("results.xml"))
     failures = 0
+    names = set()
     for path in found:
         root = ET.parse(path).getroot()
         for case in root.iter("testcase"):
+            names.add(case.get("name"))
             if case.find("failure") is not None or case.find("error") is not None:
                 failures += 1
-    return found, failures
+    return found, failures, names
+
+
+def split_test(text):
+    """The make target and the one test case to run, or None for all of them."""
+    target, _, case = text.partition(":")
+    return target, case or None
 
 
 def renamed(path, module, suffix, target):
@@ -190,15 +203,24 @@ def run(row, timeout, proved=False):
         return problem
     if proved:
         return prove(row, work, timeout)
+    target, case = split_test(row["test"])
+    env = dict(os.environ)
+    env.pop("COCOTB_TESTCASE", None)
+    if case:
+        env["COCOTB_TEST_FILTER"] = rf"\.{re.escape(case)}$"
+    else:
+        env.pop("COCOTB_TEST_FILTER", None)
     try:
-        proc = subprocess.run(["make", "-C", str(work), row["test"]],
-                              capture_output=True, text=True, timeout=timeout)
+        proc = subprocess.run(["make", "-C", str(work), target],
+                              capture_output=True, text=True, timeout=timeout, env=env)
     except subprocess.TimeoutExpired:
         return "time-out (not a kill)"
     (work / "mutant.log").write_text(proc.stdout + proc.stderr)
+    found, failures, names = results_of(work)
+    if case and found and case not in names:
+        return f"{case} did not run (not a kill)"
     if proc.returncode == 0:
         return "survived"
-    found, failures = results_of(work)
     text = proc.stdout + proc.stderr
     if failures or "the simulator exited with status" in text:
         return "killed"
@@ -232,20 +254,37 @@ def main():
     selected = [row for row in rows
                 if (not args.units or row["unit"] in args.units)
                 and (not args.ids or int(row["id"]) in args.ids)]
+
+    # longest rows first, from the durations of the last run
+    durations_file = ROOT / "build" / "mutants" / f"{TABLE.stem.replace('mutants', 'durations')}.json"
+    durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
+    order = sorted(selected, key=lambda row: -durations.get(row["id"], 1e9))
+
+    def timed(row):
+        begin = time.monotonic()
+        if row["test"] or row["id"] in equivalent:
+            verdict = run(row, args.timeout, row["id"] in equivalent)
+        else:
+            verdict = "no test named"
+        durations[row["id"]] = round(time.monotonic() - begin, 1)
+        return verdict
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = dict(zip((row["id"] for row in order), pool.map(timed, order)))
+    durations_file.parent.mkdir(parents=True, exist_ok=True)
+    durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
     bad = 0
     passed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(
-            lambda row: run(row, args.timeout, row["id"] in equivalent)
-            if row["test"] or row["id"] in equivalent else "no test named", selected))
-    for row, verdict in zip(selected, verdicts):
+    for row in selected:
+        verdict = verdicts[row["id"]]
         if verdict in ("killed", "proved equivalent"):
             passed += 1
         elif row["id"] in waived:
             verdict += f" (waived: {waived[row['id']]})"
         else:
             bad += 1
-        print(f"mutant {row['id']:>2} {row['unit']:<7} {row['file']}:{row['line']} {verdict}")
+        print(f"mutant {row['id']:>2} {row['unit']:<7} {row['file']}:{row['line']} {row['test']} {verdict}"
+              f" in {durations[row['id']]:.0f} s")
     print(f"{passed} passed, {bad} failed")
     return 1 if bad else 0
 
