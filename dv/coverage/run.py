@@ -8,7 +8,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -77,10 +77,12 @@ def flatten(filelist, relative_to=None):
     return args
 
 
-def build(toplevel, filelist, build_dir):
-    from cocotb_tools.runner import get_runner
+def build(toplevel, filelist, build_dir, jobs):
+    from cocotb_tools import runner as runners
 
-    runner = get_runner("verilator")
+    # the runner compiles on at most four jobs unless told otherwise
+    runners.MAX_PARALLEL_BUILD_JOBS = jobs
+    runner = runners.get_runner("verilator")
     log = build_dir.parent / f"build_{toplevel}.log"
     runner.build(hdl_toplevel=toplevel, build_dir=build_dir, sources=[CONTROL_FILE, COVER_SOURCE],
                  build_args=flatten(ROOT / filelist) + BUILD_ARGS, log_file=log)
@@ -145,29 +147,29 @@ def main_all(args):
     modules = read_modules(args.modules)
     shutil.rmtree(build_root / "run", ignore_errors=True)
 
-    # builds, one per testbench top
-    tops = sorted({(top, filelist) for _, top, filelist in modules})
-    print(f"coverage: building {', '.join(top for top, _ in tops)}", flush=True)
-    with ThreadPoolExecutor(max_workers=len(tops)) as pool:
-        jobs = {top: pool.submit(build, top, filelist, build_root / top) for top, filelist in tops}
-    broken = set()
-    for top, job in jobs.items():
-        try:
-            job.result()
-        except Exception as error:
-            print(f"FAIL: build of {top}: {error}; see {build_root / f'build_{top}.log'}")
-            broken.add(top)
-
-    # longest modules first, from the durations of the last run
+    # one build per testbench top; the modules of a top start as soon as its
+    # build is done, longest first from the durations of the last run
     durations_file = build_root / "durations.json"
     durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
-    runnable = [m for m in modules if m[1] not in broken]
-    runnable.sort(key=lambda m: -durations.get(m[0], 1e9))
-    print(f"coverage: running {len(runnable)} test modules on {args.jobs} jobs", flush=True)
-    results = {}
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(spawn, module, top, build_root / top, build_root / "run" / module, args.seed)
-                   for module, top, _ in runnable]
+    tops = sorted({(top, filelist) for _, top, filelist in modules})
+    print(f"coverage: building {', '.join(top for top, _ in tops)}, then running {len(modules)} test modules"
+          f" on {args.jobs} jobs", flush=True)
+    broken = set()
+    futures = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool, ThreadPoolExecutor(max_workers=len(tops)) as builds:
+        jobs = {builds.submit(build, top, filelist, build_root / top, args.jobs): top for top, filelist in tops}
+        for job in as_completed(jobs):
+            top = jobs[job]
+            try:
+                job.result()
+            except Exception as error:
+                print(f"FAIL: build of {top}: {error}; see {build_root / f'build_{top}.log'}")
+                broken.add(top)
+                continue
+            runnable = sorted((m for m in modules if m[1] == top), key=lambda m: -durations.get(m[0], 1e9))
+            futures += [pool.submit(spawn, module, top, build_root / top, build_root / "run" / module, args.seed)
+                        for module, _, _ in runnable]
+        results = {}
         for future in futures:
             module, status, seconds = future.result()
             results[module] = (status, seconds)
