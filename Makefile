@@ -38,8 +38,8 @@ lint-synth:
 elab: $(RT_ELAB_TARGETS)
 	$(ELAB_CMD)
 
-# every test module runs, in parallel; the summary fails on any failure or missing result
-TEST_TARGETS = test-dec $(TOP_TARGETS) $(SCHED_TARGETS) $(CORNERS_TARGETS) $(RT_TEST_TARGETS)
+# every test module runs, in parallel, the long ones first; the summary fails on any failure or missing result
+TEST_TARGETS = $(SCHED_TEST_TARGETS) $(CORNERS_TARGETS) test-dec $(TOP_TARGETS) $(RT_TEST_TARGETS)
 TEST_SUMMARY := build/test-summary.txt
 
 test:
