@@ -428,6 +428,22 @@ mid-bit crossing where the late mid-bit rule looks, every other transition
 120 ns late and the crossing that ends the bit 120 ns early, and requires the
 Manchester error.
 
+Regression run time
+-------------------
+
+``make test`` runs every test module as a make target of its own, on as many
+jobs as the machine has cores, the scheduler and corner modules first. The
+longest case, ``test_sched.large_minor_period_with_a_start_near_the_frame_end``,
+runs beside the rest of its module (``test-sched-long`` and
+``test-sched-rest``, each with its own results), so the summary expects one
+result more than there are modules. ``make mutants`` runs each row of
+``dv/mutants/mutants.tsv`` against the one test case named in the row, the
+shortest case that was seen to kill its mutant, on as many jobs as there are
+cores (``dv/mutants/README.rst``). The coverage run compiles each testbench
+top on as many jobs as there are cores and starts the modules of a top as
+soon as its build is done. The simulator counts no coverage, so the coverage
+run cannot reuse the regression's simulations.
+
 Coverage
 --------
 
