@@ -21,9 +21,13 @@ coverage:
 	  --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst --goal $(COV_GOAL) || status=1; \
 	exit $$status
 
-# one line per test module: module, testbench top and file list, from the test makefiles
+# a module whose longest case make test runs apart is run here in two parts
+# too, module+case and module-case (every other case)
+COV_SCHED_RUNS = $(if $(SCHED_LONG_$(1)),test_$(1)+$(SCHED_LONG_$(1)) test_$(1)-$(SCHED_LONG_$(1)),test_$(1))
+
+# one line per run: module, testbench top and file list, from the test makefiles
 coverage-modules:
 	@$(foreach module,$(TOP_MODULES),echo "test_$(module) $(TOP_LEVEL) $(TOP_FILELIST)";)
-	@$(foreach module,$(SCHED_MODULES),echo "test_$(module) $(call SCHED_TOP,$(module)) \
-	  $(call SCHED_FILELIST,$(module))";)
+	@$(foreach module,$(SCHED_MODULES),$(foreach run,$(call COV_SCHED_RUNS,$(module)),\
+	  echo "$(run) $(call SCHED_TOP,$(module)) $(call SCHED_FILELIST,$(module))";))
 	@$(foreach module,$(CORNERS_MODULES),echo "test_$(module) $(CORNERS_TOP) $(CORNERS_FILELIST)";)

@@ -88,9 +88,22 @@ def build(toplevel, filelist, build_dir, jobs):
                  build_args=flatten(ROOT / filelist) + BUILD_ARGS, log_file=log)
 
 
-def run_one(toplevel, module, build_dir, run_dir, seed):
-    """One test module in this process; results.xml, sim.log and coverage.dat land in run_dir."""
+def split_run(name):
+    """The test module of a run and its cocotb test filter: module alone runs
+    every case, module+case that case only, and module-case every other."""
+    for sign in "+-":
+        module, found, case = name.partition(sign)
+        if found:
+            return module, rf"\.{case}$" if sign == "+" else rf"^(?!.*\.{case}$)"
+    return name, None
+
+
+def run_one(toplevel, name, build_dir, run_dir, seed):
+    """One test module, or part of one, in this process; results.xml, sim.log
+    and coverage.dat land in run_dir."""
     from cocotb_tools.runner import get_runner
+
+    module, test_filter = split_run(name)
 
     runner = get_runner("verilator")
     run_dir.mkdir(parents=True, exist_ok=True)
@@ -104,7 +117,7 @@ def run_one(toplevel, module, build_dir, run_dir, seed):
     try:
         runner.test(test_module=module, hdl_toplevel=toplevel, hdl_toplevel_lang="verilog",
                     build_dir=build_dir, test_dir=run_dir, results_xml=str(run_dir / "results.xml"),
-                    seed=seed, plusargs=plusargs, log_file=run_dir / "sim.log",
+                    seed=seed, plusargs=plusargs, log_file=run_dir / "sim.log", test_filter=test_filter,
                     extra_env={"COCOTB_TRUST_INERTIAL_WRITES": "0"})
     except RuntimeError:
         return 1
