@@ -52,7 +52,8 @@ for each mode code with T/R (``rx``, ``tx``) and form (``own``,
 ``broadcast``), ``subaddress.DIR.FORM``, ``illegal.forbidden`` and
 ``illegal.table``, ``rtrt.receive``, ``rtrt.receive_broadcast`` and
 ``rtrt.sender_of_broadcast``, and ``supersede.PHASE`` for the phases ``rx``,
-``wait``, ``status``, ``tx_status`` and ``tx_data``.
+``wait``, ``status``, ``tx_status``, ``tx_data`` and ``silent`` (a message
+on a shut-down bus whose reply would have started).
 
 Messages and buffers
 --------------------
@@ -256,6 +257,19 @@ RT-RT and superseding commands
    * - commands for this RT from both decoders in one cycle
      - ``test_rt_supersede.supersede_both_buses_same_cycle``
      - ``outcome.SUPERSEDED``
+   * - commands for this RT on both buses delivered 1 to 8 clocks apart,
+       each bus first in turn
+     - ``test_rt_meet.commands_on_both_buses_clocks_apart``
+     - ``supersede.wait``
+   * - a command on the good bus 1,000 clocks before and 300 clocks after a
+       message on a shut-down bus would have ended, transmit and receive
+     - ``test_rt_meet.end_on_a_shut_down_bus``
+     - ``supersede.silent``, ``outcome.SHUTDOWN``
+   * - a receive superseded by a receive on the other bus, which a transmit
+       supersedes 1 to 12 clocks later while the host reads the RAM, then
+       an ordinary receive to the superseded subaddress
+     - ``test_rt_meet.superseded_before_its_start_is_sent``
+     - ``supersede.rx``
    * - the abort swept over the status word and every data word of a reply
      - ``test_rt_supersede.supersede_abort_clocks``
      - ``supersede.tx_status``, ``supersede.tx_data``
