@@ -145,9 +145,9 @@ the illegal-command table is set. The forbidden forms are:
 * a broadcast of mode code 0, 2, 16, 18 or 19.
 
 Broadcast is allowed for receive subaddress commands and for mode codes 1, 3
-to 8, 17, 20 and 21. Reserved mode codes (9 to 15 and 22 to 31), in either
-direction, are legal unless the table marks them. The host is expected to mark
-them illegal. A legal reserved mode code 22 to 31 carries one data word, from
+to 8, 17, 20 and 21. Reserved mode codes 9 to 15 with T/R set and 22 to 31
+in either direction are legal unless the table marks them. The host is
+expected to mark them illegal. A legal reserved mode code 22 to 31 carries one data word, from
 the bus controller when T/R is clear and from the RT (0) when T/R is set, and
 has no other effect.
 
