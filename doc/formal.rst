@@ -264,7 +264,7 @@ observer's results as concurrent assertions. The test also requires messages,
 both kinds of flip, swaps and ``LOCK`` writes behind a decided commit to be
 reached.
 
-``make formal-rt_buf`` runs the proof and cover tasks, in about 20 seconds of
+``make formal-rt_buf`` runs the proof and cover tasks, in about 25 seconds of
 processor time, and ``make formal`` includes it.
 
 The rule on ``LOCK`` is proved for ping-pong descriptors only. A single-mode
