@@ -244,7 +244,8 @@ rt_tx_buffer_stable       the transmit buffer does not change from proved, k = 8
                           the start to ``end_done``
 rt_lock_after_rows        a ``LOCK`` done that changes the lock    proved, k = 8
                           bit comes after the full state row of a
-                          commit decided before or with the write,
+                          commit decided before or with the write
+                          or while the write waits to be applied,
                           and after a state row that carries the
                           flip of its own unlock
 rt_row_mirror             every state row written carries the      proved, k = 8

@@ -201,6 +201,7 @@ module rt_buf_formal
       .lock_take_i   (lock_take),
       .lock_value_i  (lock_value_i),
       .lock_done_i   (lock_done_o),
+      .lock_waiting_i(u_buf.lock_pending_q),
       .rx_flops_i    (rx_flops),
       .rx_written_i  (u_buf.write && (u_buf.index == rx_index)),
       .tx_flops_i    (tx_flops),

@@ -20,6 +20,7 @@ module rt_buf_observer
     input  logic                         lock_take_i,
     input  logic          [AxiDataW-1:0] lock_value_i,
     input  logic                         lock_done_i,
+    input  logic                         lock_waiting_i,
     input  rt_desc_state_t               rx_flops_i,
     input  logic                         rx_written_i,
     input  rt_desc_state_t               tx_flops_i,
@@ -163,7 +164,8 @@ module rt_buf_observer
     end
   end
 
-  // lock: commits decided before the write and flips of its own unlocks are in the state row
+  // lock: commits decided before the write or while it waits to be applied,
+  // and flips of its own unlocks, are in the state row
   logic lock_bit_q;
   logic commit_due_q;
   logic due_at_lock_q;
@@ -197,7 +199,7 @@ module rt_buf_observer
       end else if (full_row) begin
         commit_due_q <= 1'b0;
       end
-      if (lock_take_i && ((commit_due_q && !full_row) || commit_now)) begin
+      if ((lock_take_i && ((commit_due_q && !full_row) || commit_now)) || (lock_waiting_i && commit_now)) begin
         due_at_lock_q <= 1'b1;
       end else if (full_row || lock_done_i) begin
         due_at_lock_q <= 1'b0;
