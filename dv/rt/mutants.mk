@@ -1,7 +1,7 @@
 # remote terminal mutant rows, deliberate test bugs, each on a copy under build/mutants/rt-mNN
 
 # units whose own tests pass, so that their rows join mutants-ci
-RT_MUTANT_CI_UNITS := host
+RT_MUTANT_CI_UNITS := host buf
 
 .PHONY: mutants-rt mutants-rt-ci
 
