@@ -180,8 +180,10 @@ another sender. A line-activity onset on the message's bus between ``P`` and
 the reply start holds the reply until the decoder decides. A confirmed sync
 ends the message as ``WORD_COUNT`` with no reply, and the word is handled
 like any other word (a command for this RT is served). Activity that fails
-to form a sync releases the hold. The reply then starts at once and the
-message ends as ``LATE_REPLY`` if ``R - P`` exceeds ``RESP_DELAY + 1``.
+to form a sync releases the hold, at the latest one sync decision time
+(193 clocks) after its onset, as in the bus controller. The reply then
+starts at once and the message ends as ``LATE_REPLY`` if ``R - P`` exceeds
+``RESP_DELAY + 1``.
 
 A broadcast is complete once the line has gone idle after its last word. A
 sync confirmed after that belongs to the next message and does not end the
