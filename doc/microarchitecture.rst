@@ -4,7 +4,10 @@ Microarchitecture
 This manual describes how the units of Epernay-BC are joined inside ``ep_bc``.
 What is seen at the ports, registers and message RAM is specified in the
 interface specification (``interface.rst``). Types, widths and enums are
-defined once in ``ep_pkg`` and the register map in ``ep_reg_pkg``.
+defined once, in ``ep_common_pkg`` where the remote terminal shares them and
+in ``ep_pkg`` otherwise, and the register map in ``ep_reg_pkg``. The
+encoder, the decoder, the wrappers and the AXI slave and RAM arbiter are
+common units in ``rtl/common``.
 
 Clock, reset and time
 ---------------------
