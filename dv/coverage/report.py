@@ -13,6 +13,10 @@ COVER_SOURCE = "dv/coverage/ep_bc_cover.sv"
 CODE_TYPES = ("line", "branch")
 PLAN_TOKEN = re.compile(r"``(c_\w+|\w+_cg(?:\.[\w\[\]\.]+)?)``")
 WAIVER_HEADING = "Cover points not yet reached"
+# model counts logged by the tests, such as outcome.OK, where a capitalized part of a plan name is any value
+LOG_PLAN_TOKEN = re.compile(r"``([a-z]+\.[\w.]+)``")
+LOG_COVER_LINE = re.compile(r"\scover: (.*)$")
+LOG_PLACEHOLDERS = {"NAME", "CODE", "DIR", "FORM", "PHASE"}
 
 
 def relative(path):
@@ -68,6 +72,18 @@ def read_exclusions(path):
     return entries, problems
 
 
+def read_cover_log(path):
+    """Counts of the 'cover: name count, ...' lines of a test module's log."""
+    counts = defaultdict(int)
+    for line in Path(path).read_text(errors="replace").splitlines():
+        found = LOG_COVER_LINE.search(line)
+        if found:
+            for item in filter(None, found.group(1).strip().split(", ")):
+                name, count = item.rsplit(" ", 1)
+                counts[name] += int(count)
+    return counts
+
+
 def read_plan(path):
     """Cover point names the plan uses, and those that the rows of its table
     of points not yet reached mark, each with the reason in its second cell."""
@@ -102,6 +118,9 @@ def read_plan(path):
 
 
 def matches(token, name):
+    if PLAN_TOKEN is LOG_PLAN_TOKEN:
+        parts = [r"[^.]+" if part in LOG_PLACEHOLDERS else re.escape(part) for part in token.split(".")]
+        return re.fullmatch(r"\.".join(parts), name) is not None
     return name == token or name.startswith(token + ".")
 
 
@@ -112,7 +131,15 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--rtl", default="rtl/", help="folder of the RTL that the goal applies to")
+    parser.add_argument("--also", help="further RTL folder, reported apart from the goal")
+    parser.add_argument("--cover-log", action="store_true",
+                        help="cover points from the 'cover:' lines of the test logs, not the cover source")
     args = parser.parse_args()
+    global PLAN_TOKEN
+    if args.cover_log:
+        PLAN_TOKEN = LOG_PLAN_TOKEN
+    prefixes = (args.rtl, args.also) if args.also else (args.rtl,)
     build = Path(args.build).resolve()
     failures = []
 
@@ -140,7 +167,7 @@ def main():
     # rtl line and branch points, summed over instances and testbenches
     code = defaultdict(int)
     for point in points:
-        if point.get("t") in CODE_TYPES and point["f"].startswith("rtl/"):
+        if point.get("t") in CODE_TYPES and point["f"].startswith(prefixes):
             code[(point["f"], int(point["l"]), point.get("n", ""), point["t"], point.get("o", ""))] += point["count"]
 
     exclusions, problems = read_exclusions(args.exclusions)
@@ -159,6 +186,9 @@ def main():
             failures.append(f"{entry['where']}: exclusion matches no point ({entry['file']}: {entry['text']})")
 
     counted = {key: count for key, count in code.items() if key not in excluded}
+    also = {key: count for key, count in counted.items() if not key[0].startswith(args.rtl)}
+    also_hit = sum(1 for count in also.values() if count > 0)
+    counted = {key: count for key, count in counted.items() if key[0].startswith(args.rtl)}
     total = len(counted)
     hit = sum(1 for count in counted.values() if count > 0)
     percent = 100.0 * hit / total if total else 0.0
@@ -167,8 +197,13 @@ def main():
 
     # cover points of the testbench
     cover = defaultdict(int)
+    for module in modules if args.cover_log else []:
+        log = build / "run" / module / "sim.log"
+        if log.exists():
+            for name, count in read_cover_log(log).items():
+                cover[name] += count
     for point in points:
-        if point["f"] != COVER_SOURCE:
+        if args.cover_log or point["f"] != COVER_SOURCE:
             continue
         if point.get("t") == "user":
             cover[point.get("o", "")] += point["count"]
@@ -176,11 +211,15 @@ def main():
             cover[point.get("h", "")] += point["count"]
     design_cover = defaultdict(int)
     for point in points:
-        if point.get("t") == "user" and point["f"].startswith("rtl/"):
+        if point.get("t") == "user" and point["f"].startswith(prefixes):
             design_cover[(point["f"], point.get("o", ""))] += point["count"]
 
     named, waived, problems = read_plan(args.plan)
     failures += problems
+    # a plan name that no test logged is a point never reached
+    for token in named if args.cover_log else []:
+        if not LOG_PLACEHOLDERS.intersection(token.split(".")):
+            cover[token] += 0
     for token in sorted(named):
         if not any(matches(token, name) for name in cover):
             failures.append(f"the test plan names {token}, which is no cover point")
@@ -202,6 +241,14 @@ def main():
              f"{len(missed_waived)} marked not yet reached in the test plan",
              f"design cover properties: {sum(1 for c in design_cover.values() if c)} of {len(design_cover)} hit",
              "", "per file (hit / points after exclusions, excluded):"]
+    if args.also:
+        share = 100.0 * also_hit / len(also) if also else 0.0
+        lines.insert(1, f"line and branch coverage of {args.also}: {share:.1f}% of {len(also)} points"
+                        f" ({also_hit} hit), not held to the goal")
+    if args.cover_log:
+        for token in sorted(token for token in named if LOG_PLACEHOLDERS.intersection(token.split("."))):
+            reached = sum(1 for name, count in cover.items() if count and matches(token, name))
+            lines.insert(3, f"cover points {token}: {reached} distinct names reached")
     per_file = defaultdict(lambda: [0, 0, 0])
     for key, count in code.items():
         if key in excluded:
@@ -213,7 +260,7 @@ def main():
         share = 100.0 * file_hit / file_total if file_total else 100.0
         lines.append(f"  {path:34s} {file_hit:5d} / {file_total:5d}  {share:5.1f}%  excluded {file_excluded}")
     lines += ["", "points never reached:"]
-    for key in sorted(k for k, count in counted.items() if count == 0):
+    for key in sorted(k for k, count in {**counted, **also}.items() if count == 0):
         lines.append(f"  {key[0]}:{key[1]}: {key[3]} {key[4]}: {sources.line(key[0], key[1]).strip()}")
     lines += ["", "exclusions:"]
     for entry in exclusions:
@@ -231,9 +278,8 @@ def main():
         lines += ["", "failures:"] + [f"  {failure}" for failure in failures]
     (build / "summary.txt").write_text("\n".join(lines) + "\n")
 
-    print(lines[0])
-    print(lines[1])
-    print(lines[2])
+    for line in lines[:lines.index("")]:
+        print(line)
     for failure in failures:
         print(f"FAIL: {failure}")
     print(f"summary in {relative(build / 'summary.txt')}, annotated sources in {relative(annotated)}")

@@ -84,7 +84,8 @@ def build(toplevel, filelist, build_dir, jobs):
     runners.MAX_PARALLEL_BUILD_JOBS = jobs
     runner = runners.get_runner("verilator")
     log = build_dir.parent / f"build_{toplevel}.log"
-    runner.build(hdl_toplevel=toplevel, build_dir=build_dir, sources=[CONTROL_FILE, COVER_SOURCE],
+    sources = [CONTROL_FILE, COVER_SOURCE] if COVER_SOURCE else [CONTROL_FILE]
+    runner.build(hdl_toplevel=toplevel, build_dir=build_dir, sources=sources,
                  build_args=flatten(ROOT / filelist) + BUILD_ARGS, log_file=log)
 
 
@@ -155,6 +156,11 @@ def check(module, status, run_dir):
 
 
 def main_all(args):
+    global COVER_SOURCE, CONTROL_FILE, TEST_PATHS
+    COVER_SOURCE = ROOT / args.cover_source if args.cover_source else None
+    CONTROL_FILE = ROOT / args.control
+    TEST_PATHS = [ROOT / path for path in args.test_paths.split(":")]
+    BUILD_ARGS.extend(args.build_arg)
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     modules = read_modules(args.modules)
@@ -215,6 +221,10 @@ def main():
     parser.add_argument("--modules", required=True, help="file of 'test_module toplevel filelist' lines")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cover-source", default="dv/coverage/ep_bc_cover.sv", help="empty for none")
+    parser.add_argument("--control", default="dv/coverage/verilator.vlt")
+    parser.add_argument("--test-paths", default="dv/tb:dv/tests:dv/unit")
+    parser.add_argument("--build-arg", action="append", default=[], help="further Verilator argument")
     return main_all(parser.parse_args())
 
 
