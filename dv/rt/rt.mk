@@ -8,3 +8,4 @@ RT_TEST_TARGETS :=
 include dv/rt/build.mk
 include dv/rt/tests.mk
 include dv/rt/mutants.mk
+include dv/rt/coverage.mk
