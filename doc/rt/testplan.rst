@@ -366,3 +366,91 @@ sets the random start state and the tests' random choices.
 ``make -j8 rt-illegal-sweep`` runs the sweep of all table bits in eight
 shares of 512, in ``build/rt_tb/illegal_sweep_<share>``. It is not part of
 CI.
+
+Coverage
+--------
+
+``make coverage-rt`` (``dv/rt/coverage.mk``) builds ``tb_ep_rt`` under
+Verilator with line and branch coverage, assertions and timing on, runs every
+module of ``RT_TB_MODULES`` on four jobs with the regression's seed, and
+merges the coverage data in ``build/cov_rt``. It counts the line and branch
+points of ``rtl/rt/`` after the exclusions of ``dv/coverage/rt_exclusions.txt``,
+each of which gives its reason, and reports the points of ``rtl/common/``
+apart, without a goal. The cover points are the counts that the tests log,
+and every name that the plan gives in full must be reached. A name with a
+part in capitals (``mode.CODE.DIR.FORM``) stands for every value of that part,
+and the number of names reached for it is listed. The target fails when a
+module fails or leaves no data, when fewer than 90 % of the points of
+``rtl/rt/`` are reached, when an exclusion matches no point, or when a cover
+point is never reached. It writes ``build/cov_rt/summary.txt``, with the
+figures per file and every point not reached, and annotated sources in
+``build/cov_rt/annotated``.
+
+One run on seed 1 and 4 jobs gave these figures. The machine was shared
+with other runs, at a load of about 40 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measure
+     - Result
+   * - line and branch points of ``rtl/rt/``, after the listed exclusions
+     - 598 of 607 (98.5 %)
+   * - line and branch points of ``rtl/common/``, after the listed exclusions
+     - 324 of 347 (93.4 %)
+   * - cover points of the test plan
+     - 155 of 155, with all 12 outcomes, all 128 mode code forms and all
+       6 superseding phases
+   * - cover properties of the RTL units
+     - 52 of 79
+   * - test modules run
+     - 14 of 14, all passed
+   * - wall time on 4 jobs
+     - 413 s, with 1,196 s of processor time
+
+Three exclusions are state defaults of full or never-taken encodings, and
+one is the encoder's fail-safe count of 0, which the block's constant input
+never gives. The default of the command unit's state case stays counted, because
+its line text also matches the default of the mode code case, which is
+reached.
+
+The nine points of ``rtl/rt/`` not reached are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Stimulus that would reach it
+   * - ``ep_rt_buf.sv``, the end of a receive waiting for its last RAM write
+     - host RAM accesses at full rate across the valid end of a receive
+   * - ``ep_rt_cmd.sv``, the state default
+     - none, its four states fill two bits
+   * - ``ep_rt_msg.sv``, ``ILLEGAL`` kept when a superseding command
+       freezes an illegal message
+     - a command for this RT on the other bus while an illegal receive
+       message takes its data words or waits to reply
+   * - ``ep_rt_msg.sv``, ``DISABLED`` at the hand-over of a command
+     - ``ENABLE`` cleared between the decode of a command word and its
+       hand-over to the message engine
+   * - ``ep_rt_msg_end.sv``, a second end queued behind one not yet taken
+     - two message ends within the few clocks that the log takes for one
+   * - ``ep_rt_msg_phase.sv``, a data word that is not contiguous
+     - a gap before a data word that the decoder marks but the gap timer has
+       not yet ended
+   * - ``ep_rt_msg_phase.sv``, the transmitting RT's status sync after ``Q``
+       before the timer decides
+     - a status word whose sync falls between the limit and the timer's
+       decision
+   * - ``ep_rt_msg_timer.sv``, a timer armed after its target
+     - a reply or RT-RT timer armed late, behind a slow buffer start
+   * - ``ep_rt_msg_xfer.sv``, a start withdrawn while the previous message
+       still ends
+     - a command superseded within the few clocks in which the previous
+       message's end is written
+
+These stimuli were read from the RTL and have not been run. The points of
+``rtl/common/`` not reached are in the decoder (the pending crossing, the
+clamped and deferred grid corrections and the held crossing) and the
+encoder (the frame tick and the gap clamp).
