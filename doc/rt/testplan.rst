@@ -377,9 +377,10 @@ merges the coverage data in ``build/cov_rt``. It counts the line and branch
 points of ``rtl/rt/`` after the exclusions of ``dv/coverage/rt_exclusions.txt``,
 each of which gives its reason, and reports the points of ``rtl/common/``
 apart, without a goal. The cover points are the counts that the tests log,
-and every name that the plan gives in full must be reached. A name with a
-part in capitals (``mode.CODE.DIR.FORM``) stands for every value of that part,
-and the number of names reached for it is listed. The target fails when a
+and every name that the plan gives in full must be reached. The placeholders
+``NAME``, ``CODE``, ``DIR``, ``FORM`` and ``PHASE`` of a name
+(``mode.CODE.DIR.FORM``) stand for every value, and the number of names
+reached for each such name is listed. The target fails when a
 module fails or leaves no data, when fewer than 90 % of the points of
 ``rtl/rt/`` are reached, when an exclusion matches no point, or when a cover
 point is never reached. It writes ``build/cov_rt/summary.txt``, with the

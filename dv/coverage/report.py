@@ -13,7 +13,7 @@ COVER_SOURCE = "dv/coverage/ep_bc_cover.sv"
 CODE_TYPES = ("line", "branch")
 PLAN_TOKEN = re.compile(r"``(c_\w+|\w+_cg(?:\.[\w\[\]\.]+)?)``")
 WAIVER_HEADING = "Cover points not yet reached"
-# model counts logged by the tests, such as outcome.OK, where a capitalized part of a plan name is any value
+# model counts logged by the tests (outcome.OK), where a placeholder part of a plan name stands for any value
 LOG_PLAN_TOKEN = re.compile(r"``([a-z]+\.[\w.]+)``")
 LOG_COVER_LINE = re.compile(r"\scover: (.*)$")
 LOG_PLACEHOLDERS = {"NAME", "CODE", "DIR", "FORM", "PHASE"}
