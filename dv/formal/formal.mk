@@ -12,14 +12,11 @@ FORMAL_TARGETS += formal-rt_buf
 
 .PHONY: formal $(FORMAL_TARGETS)
 
-# every proof runs, and the target fails at the end if any failed or was
-# left undecided
+# every proof runs, side by side, and the target fails at the end if any
+# failed or was left undecided
 formal:
-	@status=0; \
-	for target in $(FORMAL_TARGETS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$target || status=1; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target \
+	  -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_TARGETS)
 
 define FORMAL_RULE
 formal-$(1):

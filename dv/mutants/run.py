@@ -27,6 +27,8 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from check_results import known_failures  # noqa: E402
 HERE = Path(__file__).resolve().parent
 # each block's tables (same columns), file list, top and copy folder prefix
 BLOCKS = {
@@ -87,10 +89,15 @@ def results_of(work):
     found = list((work / "build").rglob("results.xml"))
     failures = 0
     names = set()
+    # a listed known failure fails without the mutant too, so it kills nothing
+    known = known_failures()
     for path in found:
         root = ET.parse(path).getroot()
         for case in root.iter("testcase"):
             names.add(case.get("name"))
+            listed = case.get("name") in known or f"{case.get('classname')}.{case.get('name')}" in known
+            if listed:
+                continue
             if case.find("failure") is not None or case.find("error") is not None:
                 failures += 1
     return found, failures, names
