@@ -1,7 +1,10 @@
 # remote terminal mutant rows, deliberate test bugs, each on a copy under build/mutants/rt-mNN
 
-# units whose own tests pass, so that their rows join mutants-ci
-RT_MUTANT_CI_UNITS := host buf
+# every unit's tests pass, so its rows join mutants-ci; the rows that no test
+# kills yet stay out, each listed in the README's known issues
+RT_MUTANT_CI_UNITS := cmd msg buf host
+RT_MUTANT_OPEN := 13 26 28
+RT_MUTANT_CI_IDS := $(filter-out $(RT_MUTANT_OPEN),$(shell seq 1 30))
 
 .PHONY: mutants-rt mutants-rt-ci
 
@@ -9,7 +12,8 @@ mutants-rt:
 	python3 dv/mutants/run.py --block rt --jobs $(NPROC) --timeout 1800
 
 mutants-rt-ci:
-	python3 dv/mutants/run.py --block rt --units $(RT_MUTANT_CI_UNITS) --jobs $(NPROC) --timeout 1800
+	python3 dv/mutants/run.py --block rt --units $(RT_MUTANT_CI_UNITS) --ids $(RT_MUTANT_CI_IDS) \
+	  --jobs $(NPROC) --timeout 1800
 
 ifneq ($(strip $(RT_MUTANT_CI_UNITS)),)
 mutants-ci: mutants-rt-ci
