@@ -430,7 +430,8 @@ word. A message is in progress from 128 clocks after the end of its command
 word to its end. An unlock in the first 128 clocks may also flip at once.
 
 A write to ``LOCK`` is answered only when every commit already decided for a
-subaddress whose lock it changes, and every flip of its own unlocks, has
+ping-pong receive subaddress whose lock it changes, and every flip of its own
+unlocks, has
 reached the flops and the state row. A host that reads ``current`` from the
 state row after the response therefore reads the buffer that stays current
 while the lock holds.
