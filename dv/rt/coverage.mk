@@ -1,11 +1,14 @@
 # line and branch coverage of the remote terminal's top-level tests under Verilator
 
 RT_COV_BUILD := build/cov_rt
-RT_COV_JOBS ?= 4
+RT_COV_JOBS ?= $(NPROC)
 RT_COV_SEED ?= $(RT_TB_SEED)
 RT_COV_GOAL := 90
 
 .PHONY: coverage-rt
+
+# make coverage covers both blocks
+coverage: coverage-rt
 
 # every module runs and the report is written, then any failure fails the target
 coverage-rt:
