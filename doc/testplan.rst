@@ -493,10 +493,10 @@ The 16 points not reached are these.
 
    * - Point
      - Reason
-   * - ``ep_mnch_dec.sv``, the pending word at a pinned crossing, the
-       clamps of the mid-sync offset, activity after the parity bit that is
-       not a sync, and the held crossing at the middle of a first half with
-       its resolution (12 points)
+   * - ``ep_mnch_dec.sv`` and ``ep_mnch_dec_grid.sv``, the pending word at a
+       pinned crossing, the clamps of the mid-sync offset, activity after the
+       parity bit that is not a sync, and the held crossing at the middle of
+       a first half with its resolution (12 points, counted before the split)
      - the top-level tests drive no words beyond the jitter limit, no words
        with extra bits and no crossings at exactly ±120 ns with moved onsets.
        The held crossing is driven by the decoder's own testbench
