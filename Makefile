@@ -18,9 +18,10 @@ include dv/rt/rt.mk
 RTL_FILES := rtl/ep_bc.f
 SRAM_STUB := syn/sram_macro_stub.v
 
-.PHONY: ci lint lint-sim lint-synth elab test synth pnr mutants mutants-ci clean
+.PHONY: ci lint lint-sim lint-synth elab test test-report synth pnr mutants mutants-ci clean
 
-ci: lint elab test formal mutants-ci coverage
+# the regression's summary is printed again last, so the run closes with its count
+ci: lint elab test formal mutants-ci coverage test-report
 
 # lint: both shipped builds, simulation and synthesis
 lint: lint-sim lint-synth $(RT_LINT_TARGETS)
@@ -46,6 +47,9 @@ test:
 	@mkdir -p build && rm -f $(TEST_SUMMARY)
 	@EP_TEST_SUMMARY=$(CURDIR)/$(TEST_SUMMARY) $(MAKE) --no-print-directory -k -j$(NPROC) \
 	  --output-sync=target $(TEST_TARGETS) || true
+	@python3 dv/summarize.py $(TEST_SUMMARY) $(words $(TEST_TARGETS))
+
+test-report:
 	@python3 dv/summarize.py $(TEST_SUMMARY) $(words $(TEST_TARGETS))
 
 synth:
