@@ -384,3 +384,13 @@ rows follow the same form as above.
        the state rows, and ``ENABLE`` is refused until it ends
      - ``test_rt_reset.reset_in_mid_message``,
        ``test_rt_reset.refused_straps``
+   * - R8
+     - the plan's forbidden forms (a mode code 16 to 31 with T/R set) made
+       transmit vector word, transmit last command and transmit BIT word
+       illegal; found while the specification was written
+     - serious
+     - the forbidden forms are mode codes 0 to 15, 16, 18 and 19 with T/R
+       clear and 17, 20 and 21 with T/R set; reserved codes 22 to 31 follow
+       the table in either direction
+     - ``test_rt_mode.mode_codes_every_form``,
+       ``test_rt_legality.forbidden_forms``
