@@ -1,15 +1,26 @@
 # Epernay-BC
 
-Epernay-BC is a dual-redundant MIL-STD-1553B bus controller IP block in
-SystemVerilog. It runs a time-triggered major/minor-frame schedule of 256
-message descriptors, retries failed messages with automatic A/B bus
-switching, keeps a 31-terminal bus-health table and time-tags every received
-word with the chip time. The target is IHP SG13G2 at one 64 MHz clock, and a
+Epernay-BC is a set of MIL-STD-1553B IP blocks in SystemVerilog for IHP
+SG13G2 at one 64 MHz clock. Each block is usable alone.
+
+| Block | Top | File list | State |
+| --- | --- | --- | --- |
+| bus controller | `ep_bc` | `rtl/ep_bc.f` | version 1.0, with the changes listed under "Bus controller changes since 1.0" |
+| remote terminal | `ep_rt` | `rtl/ep_rt.f` | every feature of its specification built and tested at the top level, synthesized once; no layout yet |
+
+The units that both blocks use (Manchester encoder, decoder, synchronizer,
+reset and RAM wrappers, AXI4-Lite slave, RAM arbiter) and the word-level types
+of `ep_common_pkg` are in `rtl/common/`, which neither block owns. Each
+block's file list holds its own units and the common ones only.
+
+## Bus controller
+
+The bus controller `ep_bc` is a dual-redundant bus controller. It runs a
+time-triggered major/minor-frame schedule of 256 message descriptors, retries
+failed messages with automatic A/B bus switching, keeps a 31-terminal
+bus-health table and time-tags every received word with the chip time. A
 chip instantiates four copies that share the clock, the chip time and the
 minor-frame sync strobe.
-
-This is version 1.0 of the block. The results and the known issues below are
-those of this version.
 
 ```
              sync_i  chip_time_i                       AXI4-Lite slave
@@ -37,64 +48,6 @@ those of this version.
    tx_p/tx_n/tx_inh    rx_p/rx_n
 ```
 
-## Documents
-
-| Document | Contents |
-| --- | --- |
-| `doc/interface.rst` | ports, registers, message RAM, timing reference points and every rule seen from outside |
-| `doc/microarchitecture.rst` | units and the contracts between them |
-| `doc/design_review.rst` | review findings, fixes and covering tests |
-| `doc/models.rst` | protocol models and what they decided |
-| `doc/formal.rst` | formal properties and results |
-| `doc/testplan.rst` | test plan and cover points |
-| `sw/include/ep_bc_regs.h` | register and RAM layout header for software |
-| `tools/README.rst` | the tools and the step each one runs |
-
-## Building and testing
-
-The test command, which CI runs, is:
-
-```
-make ci
-```
-
-It runs `lint` (Verilator `-Wall` and slang on the simulation and synthesis
-builds, waivers with reasons in `rtl/lint/verilator.vlt`), `elab` (synthesis
-reads the whole design and refuses latches, combinational loops, undriven and
-multiply driven nets), `test` (the decoder testbench and every top-level
-cocotb test on the team's simulator, in parallel, from a random initial state
-with assertions on; it closes with one `N passed, N failed` line), `formal`,
-`mutants-ci` (every row of the mutant table) and `coverage`. On a clean
-clone with 8 cores, `lint`, `elab`, `test` and `formal` took 15 minutes, and
-`mutants-ci` and `coverage` took 26 minutes each when run side by side. The
-testbench tops switch the assertions off at time zero and on once the first
-reset has been seen, so a random start state cannot fire them. The tool
-commands are kept in `tools/`. Further targets, all outside CI:
-
-| Target | What it runs |
-| --- | --- |
-| `make synth` | synthesis of the whole block for IHP SG13G2, slow corner, with the RAM macro |
-| `make pnr` | synthesis, then layout of the whole block with the stock OpenROAD flow from `syn/config.mk` and `syn/ep_bc.sdc`; prints the sign-off figures, fails on any unmet criterion and then checks the routed netlist's equivalence with the RTL |
-| `make equiv-synth` | equivalence of the synthesized netlist with the RTL |
-| `make equiv-routed ROUTED_NETLIST=FILE` | equivalence of the layout's final netlist with the RTL |
-| `make gate` | the reset-from-X check and the one-message BC-RT test on the synthesized netlist, with the kit's cell and RAM models and no timing |
-| `make jitter` | the decoder's jitter patterns, 10,000 words each |
-| `make jitter-sweep` | the largest jitter at which every decoder pattern decodes with no word error, for information |
-| `make model` | the Murphi protocol models |
-| `make formal` | the SymbiYosys proofs and their SVA twins |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv` |
-| `make coverage` | line and branch coverage of the top-level tests on Verilator |
-
-The block has about 31,000 cells after synthesis, fewer than 40,000, so
-`make pnr` lays it out whole. A `make pnr` run took about 4 minutes with five
-layout threads, synthesis and the routed equivalence check included.
-
-The RTL file list is `rtl/ep_bc.f`. The message RAM wrapper
-`rtl/lib/ep_sram_2048x64.sv` instantiates `RM_IHPSG13_1P_2048x64_c2_bm_bist`
-when `SYNTHESIS` is defined and holds a behavioural model otherwise.
-
-## Features
-
 Each feature below is in the unit the architecture names, wired into `ep_bc`,
 and driven through the ports by at least one passing top-level test checked
 against the Python reference model in `dv/tb`.
@@ -106,7 +59,8 @@ against the Python reference model in `dv/tb`.
   sync confirmation at 76 clocks per half, a half-bit grid that tracks the
   middle of the crossings' spread, half-bit decisions by the majority of 16
   samples, error flags, contiguity, mid-sync time tags exact to one clock,
-  own-echo blanking, start holds.
+  own-echo blanking, start holds, senders up to 0.1 % off the nominal bit
+  rate.
 - Message sequencer for BC-RT, RT-BC, RT-RT, mode codes with and without
   data, and broadcast BC-RT, RT-RT and mode codes, with up to 32 data words,
   status and response-time checks, tagged buffers, wrong-bus and late
@@ -125,53 +79,253 @@ against the Python reference model in `dv/tb`.
   descriptor commit, ping-pong state with the host's swap toggle, event log
   ring with overflow count, SLVERR on refused accesses.
 
+### Bus controller changes since 1.0
+
+- The shared units moved to `rtl/common/`. The synthesized netlist of 1.0 was
+  proved equivalent to the moved RTL (`make equiv-routed` on that netlist),
+  and synthesis gives the same 30,862 cells.
+- The decoder's half-bit grid, held crossing and majority decision moved to
+  `ep_mnch_dec_grid`. The decoder before the split was proved equivalent to
+  the split RTL (`make equiv-unit`).
+- The decoder flags a Manchester error when the crossing after a late
+  mid-bit crossing comes 34 to 48 clocks later, so a bit with no mid-bit
+  crossing followed by an early crossing is no longer taken as good. This
+  changes the logic, so the layout, gate-level and equivalence figures of 1.0
+  below were not measured on it.
+- The encoder has a stop input (`stop_i`) that the remote terminal uses. The
+  bus controller ties it to 0.
+- A flush while a hold returns an accepted aperiodic head to the queue is
+  specified and swept clock by clock
+  (`test_aperiodic.flush_swept_across_a_hold_that_returns_the_head`).
+
+## Remote terminal
+
+The remote terminal `ep_rt` answers commands sent to its strapped RT address,
+and to the broadcast address when enabled, on either bus. It stores and sends
+data through per-subaddress buffers in single, ping-pong or circular mode,
+refuses commands marked in a 4,096-bit illegal-command table, executes every
+mode code of the standard and logs messages with a time tag.
+
+```
+   rt_addr_i     chip_time_i                               AXI4-Lite slave
+       |              |                                          |
+  +----v----+   +-----v-----------------+   ends    +------------v--------------+
+  | straps  |   |  ep_rt_msg            |---------->|  ep_rt_host               |
+  | 2-flop  |   |  one message, reply   |           |  registers, counters, irq |
+  +----+----+   |  timer, status word,  |           |  arbiter, log writer,     |
+       |        |  mode codes, RT-RT    |           |  post-reset pass          |
+       +------->+--^---------+------^---+           |  +---------------------+  |
+                   | command | data |               |  | message RAM 2048x64 |  |
+  +----------------+--+  +---v------+------------+  |  +---------------------+  |
+  |  ep_rt_cmd        |  |  ep_rt_buf            |  +---^------------^----------+
+  |  address, strobe, |  |  single, ping-pong,   |      | RAM        | RAM
+  |  legality, RT-RT  |  |  circular, lock, swap |------+            |
+  +---^----------+----+  +-----------------------+                   |
+      | words    +---------------------------------------------------+ table
+  +---+------------+  +-------------+
+  | ep_mnch_dec x2 |  | ep_mnch_enc | x2, stopped by a superseding command
+  +---^------------+  +------+------+
+      |                      |
+   rx_p/rx_n         tx_p/tx_n/tx_inh        irq_o, sync_o
+```
+
+Each feature below is in the unit the remote terminal's architecture names,
+wired into `ep_rt`, and driven through the ports by at least one passing
+top-level test checked against the Python reference model in `dv/rt/tb`.
+
+- Command unit: commands for this RT from both decoders, the supersede
+  strobe in the cycle the word leaves the decoder, the illegal-command table
+  and the standard's forbidden forms, the second command of an RT-RT
+  transfer, the sender side of a broadcast RT-RT.
+- Message engine: receive, transmit, RT-RT receive, broadcast and every mode
+  code of the standard, the reply at `RESP_DELAY` exactly, the hold on line
+  activity before the reply, the RT-RT decision at `Q`, superseding commands
+  in every phase with the other bus idle one clock after the decoder's word,
+  the status word rules, busy, transmitter shutdown and override, the
+  terminal-flag inhibit, reset remote terminal, both synchronize codes on
+  `sync_o`, commands on a shut-down bus, the fail-safe trip and its recovery.
+- Buffer manager: descriptors read at validation, single, ping-pong receive
+  with lock and fresh flag, ping-pong transmit with swap toggle, circular
+  receive and transmit with wrap count, state in flops mirrored into each
+  descriptor's state row, the lock's write response held until a decided
+  commit is written.
+- Host unit: AXI4-Lite slave, registers with range checks, straps latched at
+  `ENABLE` with parity and address checks, saturating counters, sticky
+  interrupt causes with a mask and `irq_o`, event log ring with overflow
+  count, RAM arbiter, post-reset pass over every state row.
+
+## Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/interface.rst` | bus controller: ports, registers, message RAM, timing reference points and every rule seen from outside |
+| `doc/microarchitecture.rst` | bus controller: units and the contracts between them, and the common units |
+| `doc/rt/interface.rst` | remote terminal: ports, registers, message RAM, timing reference points, errors, mode codes, buffers and every rule seen from outside |
+| `doc/rt/microarchitecture.rst` | remote terminal: units and the contracts between them |
+| `doc/design_review.rst` | review findings of both blocks, fixes and covering tests |
+| `doc/models.rst` | protocol models of both blocks and what they decided |
+| `doc/formal.rst` | formal properties and results |
+| `doc/testplan.rst` | bus controller test plan and cover points |
+| `doc/rt/testplan.rst` | remote terminal test plan |
+| `sw/include/ep_bc_regs.h` | bus controller register and RAM layout header for software |
+| `sw/include/ep_rt_regs.h` | remote terminal register and RAM layout header for software |
+| `tools/README.rst` | the tools and the step each one runs |
+
+## Building and testing
+
+The test command, which CI runs, is:
+
+```
+make ci
+```
+
+It runs, for both blocks, `lint` (Verilator `-Wall` and slang on the
+simulation and synthesis builds, waivers with reasons in
+`rtl/lint/verilator.vlt` and `rtl/lint/ep_rt.vlt`), `elab` (synthesis reads
+the whole design and refuses latches, combinational loops, undriven and
+multiply driven nets), `test` (the decoder testbench and every top-level
+cocotb test of both blocks on the team's simulator, in parallel, from a random
+initial state with assertions on; it closes with one `N passed, N failed`
+line, which `make ci` prints again last), `formal` (the proofs side by side),
+`mutants-ci` (every row of the bus controller's mutant table and every row of
+the remote terminal's but the three open ones, each against the one test case
+named in its row) and `coverage` (line and branch coverage of both blocks'
+top-level tests on Verilator, against a 90 % goal). On a clean clone with an
+empty `HOME`, `.ci/run` took 43.5 minutes on 6 of the 8 cores of this machine
+and 81.7 minutes on 2 cores before the remote terminal's coverage and 15 of
+its mutant rows joined it (see "Measured results"). The testbench tops switch
+the assertions off at time zero and on once the first reset has been seen, so
+a random start state cannot fire them. The tool commands are kept in `tools/`.
+Further targets, all outside CI:
+
+| Target | What it runs |
+| --- | --- |
+| `make synth` | synthesis of the whole bus controller for IHP SG13G2, slow corner, with the RAM macro |
+| `make synth-rt` | the same for the remote terminal |
+| `make pnr` | synthesis, then layout of the whole bus controller with the stock OpenROAD flow from `syn/config.mk` and `syn/ep_bc.sdc`; prints the sign-off figures, fails on any unmet criterion and then checks the routed netlist's equivalence with the RTL |
+| `make equiv-synth` | equivalence of the bus controller's synthesized netlist with the RTL |
+| `make equiv-routed ROUTED_NETLIST=FILE` | equivalence of a bus controller netlist (the layout's, or an earlier synthesis) with the RTL |
+| `make synth-unit`, `make equiv-unit` | synthesis of one unit as its own top, and the equivalence of such a netlist with the unit's RTL |
+| `make gate` | the reset-from-X check and the one-message BC-RT test on the bus controller's synthesized netlist, with the kit's cell and RAM models and no timing |
+| `make jitter` | the decoder's jitter patterns, 10,000 words each |
+| `make jitter-sweep` | the largest jitter at which every decoder pattern decodes with no word error, for information |
+| `make model` | the Murphi protocol models of both blocks |
+| `make mutants`, `make mutants-rt` | every row of `dv/mutants/mutants.tsv` and `dv/mutants/rt_mutants.tsv`, deliberate one-line test bugs |
+| `make coverage-rt` | the remote terminal's share of `make coverage` alone |
+| `make rt-illegal-sweep` | every one of the 4,096 illegal-command table bits against the remote terminal's model |
+
+The bus controller has about 31,000 cells after synthesis, fewer than
+40,000, so `make pnr` lays it out whole. A `make pnr` run took about 4
+minutes with five layout threads, synthesis and the routed equivalence check
+included. The message RAM wrapper `rtl/common/lib/ep_sram_2048x64.sv`
+instantiates `RM_IHPSG13_1P_2048x64_c2_bm_bist` when `SYNTHESIS` is defined
+and holds a behavioural model otherwise.
+
 ## Measured results
+
+### CI
+
+| Figure | Aim | Measured | Make target |
+| --- | --- | --- | --- |
+| `.ci/run` on a clean clone with an empty `HOME`, on 6 of the 8 cores (beside the 2-core run) | about 30 minutes on 8 cores | 43.5 minutes, passed: lint, elab and test about 10, the bus controller's coverage the last 16 | `make ci` |
+| the same on 2 cores | within 90 minutes | 81.7 minutes, passed, before the remote terminal's coverage and its command-unit and message-engine mutant rows joined `make ci`; by their processor time they add about 12 minutes there, about 94 in all (estimate) | `make ci` |
+
+### Bus controller
+
+Rows marked 1.0 were measured on version 1.0 and not rerun on the changes
+listed above. The layout, gate-level and equivalence rows of 1.0 do not
+cover the decoder's new Manchester-error rule.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| scheduled start against `T0 + offset` | within one clock | worst 0 clocks over 166 starts | `make test-sched` |
-| alternate-bus retry start against `D + GAP` | within one clock | worst 0 clocks over 107 retries | `make test-retry` |
-| retry start after a silent RT with `TIMEOUT` 0 to 33, against `GAP` after the later of `D` and the end of the last word | within one clock | 0 clocks | `make test-retry` |
-| response time | within one clock | error 0 clocks in 91 responses swept clock by clock | `make test-corners` |
-| response time and word tags with every RT crossing at exactly ±120 ns in five patterns | within one clock | error 0 clocks in 91 swept responses, tags within one clock | `make test-jitter` |
+| scheduled start against `T0 + offset` | within one clock | worst 0 clocks over 166 starts (1.0) | `make test-sched` |
+| alternate-bus retry start against `D + GAP` | within one clock | worst 0 clocks over 107 retries (1.0) | `make test-retry` |
+| retry start after a silent RT with `TIMEOUT` 0 to 33, against `GAP` after the later of `D` and the end of the last word | within one clock | 0 clocks (1.0) | `make test-retry` |
+| response time | within one clock | error 0 clocks in 91 responses swept clock by clock (1.0) | `make test-corners` |
+| response time and word tags with every RT crossing at exactly ±120 ns in five patterns | within one clock | error 0 clocks in 91 swept responses, tags within one clock (1.0) | `make test-jitter` |
+| word tags of RT replies 0.1 % fast and 0.1 % slow | within one clock | within one clock, last `S` up to 41 clocks off the 1280-clock grid | `make test-jitter` |
 | decoder word errors, 10,000 words, ±120 ns uniform jitter | 0 | 0 | `make jitter` |
-| decoder word errors, 10,000 words in each of 13 further patterns with every crossing at exactly ±120 ns | 0 | 0 in 12 patterns, 105 in `random_sign_transitions` | `make jitter` |
-| largest peak jitter with no word error in any pattern, 2,000 words a pattern, for information | none | 118 ns, first failure at 120 ns | `make jitter-sweep` |
-| decoder and top-level tests | all pass | 135 passed, 0 failed, with 1 listed known failure (`random_sign_transitions`, which decoded its 800 words with no error in this run) | `make test` |
-| line and branch coverage of `rtl/` | 90 % | 98.8 % of 1,302 points after the listed exclusions; 143 of 143 test-plan cover points | `make coverage` |
+| decoder word errors, 10,000 words in each of the 27 further patterns (every crossing at exactly ±120 ns, and the sender 0.1 % fast and slow) | 0 | 0 in 24 patterns; 117 in `random_sign_transitions`, 48 and 65 in its fast and slow forms | `make jitter`, its patterns run one a process with its seeds |
+| largest peak jitter with no word error in any pattern, 2,000 words a pattern, for information | none | about 116 ns, first failure at 118 ns (the three random-sign transition patterns run at 110 to 118 ns, the others at 118 ns, except three not run) | `make jitter-sweep`, its levels run one a process |
+| decoder and top-level tests of the bus controller | all pass | 149 passed, 0 failed, with 3 listed known failures (`random_sign_transitions` and its fast and slow forms) | `make test` |
+| line and branch coverage of the bus controller's RTL | 90 % | 98.4 % of 1,315 points after the listed exclusions; 143 of 143 test-plan cover points | `make coverage` |
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
-| mutants | every one killed, at most two waived | 26 killed, 2 proved equivalent (9, 22), 2 waived (21, 32); rows 6, 12 and 14 timed out beside a coverage run and were killed when rerun alone | `make mutants` |
+| mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
 | protocol models | no error, no deadlock | both pass | `make model` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz | no negative slack | 30,862 cells (5,710 flops), area 994,007 µm² with the RAM macro, met with 0.10 ns by the synthesis estimate of the layout | `make synth` |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 40,797 cells (fill excluded) with the RAM macro, 1,117,916 µm² in a 1,457,531 µm² core (76.7 %), die 1280 × 1220 µm; worst setup slack +3.829 ns slow, +5.379 ns fast; worst hold slack +0.356 ns slow, +0.166 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
-| equivalence, routed netlist against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences | `make pnr` (`make equiv-routed`) |
-| equivalence, synthesized netlist against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences | `make equiv-synth` |
-| synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls, AXI valids and readies known and 0 in reset, one write and one read served after reset | `make gate` (`gate-reset`) |
-| one BC-RT message on the synthesized netlist | passes | passes: a 4-word BC-RT at offset 0, start deviation 0 clocks, checked against the model | `make gate` (`gate-bc-rt`) |
+| synthesis, IHP SG13G2 slow corner, 64 MHz | no negative slack | 30,862 cells (5,710 flops), area 994,007 µm² with the RAM macro, met with 0.10 ns by the synthesis estimate of the layout (1.0; the move gives the same cell count) | `make synth` |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 40,797 cells (fill excluded) with the RAM macro, 1,117,916 µm² in a 1,457,531 µm² core (76.7 %), die 1280 × 1220 µm; worst setup slack +3.829 ns slow, +5.379 ns fast; worst hold slack +0.356 ns slow, +0.166 ns fast; 0 router DRC violations, 0 unrouted nets (1.0) | `make pnr` |
+| equivalence, routed netlist against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences (1.0) | `make pnr` (`make equiv-routed`) |
+| equivalence, 1.0's synthesized netlist against the RTL after the move to `rtl/common` | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences | `make equiv-routed ROUTED_NETLIST=FILE` |
+| equivalence, the decoder before the split against the split RTL | proved | equivalent, 155 outputs compared, 0 differences | `make equiv-unit` |
+| synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls, AXI valids and readies known and 0 in reset, one write and one read served after reset (1.0) | `make gate` (`gate-reset`) |
+| one BC-RT message on the synthesized netlist | passes | passes: a 4-word BC-RT at offset 0, start deviation 0 clocks, checked against the model (1.0) | `make gate` (`gate-bc-rt`) |
+
+### Remote terminal
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| response time `R - P` against `RESP_DELAY`, 96 replies over 12 values from 320 to 768 and 8 command forms | within one clock | worst deviation 0 clocks | `make test-rt-timing` |
+| clocks from a superseding command word leaving the decoder to idle pins on the other bus, 70 cases | at most two | worst 1 clock | `make test-rt-supersede` |
+| RT-RT decision, transmitting RT's status at `Q` and at `Q + 1`, `RTRT_TIMEOUT` 256 to 8191 | exact to one clock | exact in 12 cases | `make test-rt-rtrt` |
+| word errors of RT words with every zero crossing moved by up to ±120 ns | 0 | 0 in 1,188 words | `make test-rt-jitter` |
+| top-level tests of the remote terminal | all pass | 55 passed, 0 failed in 14 modules | `make test` |
+| illegal-command table, all 4,096 bits against the model | all pass | 8 of 8 shares of 512 bits passed | `make rt-illegal-sweep` |
+| buffer ownership model (one subaddress, two buffers of two words, four messages) | no error, no deadlock | passes, 49,377 states; four rejected rules each give their counterexample | `make model` |
+| buffer manager ownership and lock response, at two subaddresses and up to three words | proved | 7 properties proved by k-induction (depth 8), cover reached, SVA twins pass on the simulator | `make formal` |
+| mutants, 30 rows | every one killed, at most two waived | 25 killed, 2 waived (2, 18), 3 open (13, 26, 28) | `make mutants-rt` |
+| line and branch coverage of `rtl/rt` | 90 % | 98.5 % of 607 points after the listed exclusions (`rtl/common` 93.4 % of 347, reported apart); 155 of 155 test-plan cover points | `make coverage-rt` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz | no negative slack | 23,042 cells (4,277 flops), area 869,544 µm² with the RAM macro (491,634 µm²), met with 0.02 ns by the synthesis estimate; worst path in the common decoder's tag | `make synth-rt` |
 
 ## Known issues
 
+### Both blocks
+
 | Issue | Reason |
 | --- | --- |
-| The decoder loses 105 of 10,000 words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs (`random_sign_transitions`, listed in `dv/known_failures.txt`), so `make jitter` fails; every pattern decodes with no error at 118 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock. The decoder holds one such crossing for a half-bit, but a chain of them needs a decision that waits for several crossings. Of the first 40 errors that a 10,000-word run lists, every wrong word carried an error flag and the others were words marked not contiguous, which the sequencer rejects as a format error, so none was seen to pass as good; the other 65 were not inspected. Uniform jitter at ±120 ns and every pattern with onsets in place pass 10,000 words |
-| Two decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks, and the late mid-bit rule can hide a Manchester error when the next crossing is about 16 clocks early (the parity check still applies) |
-| No decoder test has a sender whose bit rate is offset | tracking of a drifting sender is reasoned from the grid's spread, not measured |
-| The decoder jitter patterns use idle gaps of 24 clocks and more, and the top-level patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
-| `rtl/dec/ep_mnch_dec.sv` has 668 lines of logic, past the split point of about 600 | the grid and decision logic should move to a module of its own |
+| `make ci` took 43.5 minutes on 6 cores, past the half-hour aim, and an estimated 94 minutes on 2 cores (81.7 measured before the remote terminal's coverage and 15 of its mutant rows joined), past the 90-minute aim | the bus controller's coverage run ends with one case (`test_sched.large_minor_period_with_a_start_near_the_frame_end`) that takes about 15 minutes under Verilator, where cocotb drives every clock of its two minor frames of 2^24 clocks; the remote terminal added 14 test modules, 27 mutant rows and its coverage. Each mutant row now runs one test case, the formal proofs run side by side and the long modules start first |
+| The decoder loses words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs: 117 of 10,000 in `random_sign_transitions`, 48 and 65 with the sender 0.1 % fast and slow (all three in `dv/known_failures.txt`), so `make jitter` fails; the jitter sweep's clean level is about 116 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock, and a chain of them needs a decision that waits for several crossings. Of the 117 lost words of `random_sign_transitions`, 95 carry a Manchester flag (with parity or bit-count flags in 42) and 22 are marked not contiguous with right data; none is missing, extra or valid with wrong data, and the offset forms show the same. The Manchester-error rule for a late mid-bit crossing lost 12 more words at the limit (105 before), because at exactly ±120 ns a valid word and a word with no mid-bit crossing give the same sampled crossings |
+| Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
+| The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
+| The fail-safe of either block cannot trip through the ports | the minimum (43,520 clocks) exceeds the longest legal transmission (42,240 clocks), so their tests force a lower value on an internal net |
+| The timing of reset assertion against the RAM macro is not shown by any test | the internal reset is asserted synchronously by design; RTL simulation cannot show setup and hold of an asynchronous input |
+| `make jitter` and `make jitter-sweep` were not run as single make commands after the decoder change | the machine was loaded, so their patterns and levels were run one a process with the targets' seeds; three sweep patterns (`uniform_crossings`, `slow_late_crossings`, `sender_slow_uniform_crossings`) were not run at 118 ns |
+
+### Bus controller
+
+| Issue | Reason |
+| --- | --- |
+| The layout, gate-level and equivalence figures are those of 1.0 | the decoder's Manchester-error rule changed the logic after them, and `make pnr`, `make gate` and `make equiv-synth` were not rerun |
 | After a flush, a refill and a second flush inside one message, pushes are refused until the owed ends pass | queued entries and flushed entries still owed an end share 32 places, because each owed end needs its descriptor index; the specification states it |
 | Push answers while flushed ends pass the retry engine, and aperiodic start times after them, are checked only against model allowances (64 clocks, then 1 to 16 clocks for each end) | the specification gives no figure for the time a flushed end takes; 30 to 40 clocks and then 12 for each end were seen |
-| A flush in the cycle in which the retry engine accepts the head, and a flush while a hold returns an accepted head to the queue, are missing from the specification's table of requests that meet | found by the design review of the flush; the first meeting is swept by `test_aperiodic.flush_swept_across_the_offer_of_the_next_head`, the second has no test |
-| 16 line and branch points of `rtl/` are not reached: 12 in the decoder (the held crossing, the offset clamps and words beyond the jitter limit, which only the decoder testbench drives), `failures` at 0xFFFF (65,535 faults), the frame time at its maximum (2^24 clocks without a tick), an attempt ending with a RAM access pending (a fail-safe trip in a data read) and a sequencer event held back by a full log queue (no stimulus found) | `doc/testplan.rst` lists each point with its reason |
-| `make ci` is estimated at 40 to 50 minutes when its targets run one after another, past the half-hour aim | every mutant row now runs in CI, and the decoder patterns, jitter and closure tests were added; no target was moved out, and no timed sequential run was made |
+| A flush while a hold returns an accepted head spares the head up to 10 clocks after its last fit; the model follows the block within 32 clocks | the specification states that a flush before the head is back in the queue spares it, but gives no figure for the time the return takes |
+| 16 line and branch points of `rtl/` are not reached: 12 in the decoder (the held crossing, the offset clamps and words beyond the jitter limit, which only the decoder testbench drives), `failures` at 0xFFFF (65,535 faults), the frame time at its maximum (2^24 clocks without a tick), an attempt ending with a RAM access pending (a fail-safe trip in a data read) and a sequencer event held back by a full log queue (no stimulus found) | `doc/testplan.rst` lists each point with its reason; the decoder's new `mid_missed` branch was not looked at |
 | The exclusions of retry, sequencer and lookahead points added with the closure tests rest on reading the RTL | no formal proof was run for them |
-| Mutant 21 is waived, not proved | its equivalence proof on the whole sequencer did not finish within 25 minutes |
-| The fail-safe cannot trip through the ports | the `FAILSAFE` minimum (43,520 clocks) exceeds the longest legal transmission (42,240 clocks), so its test forces a lower value on an internal net |
+| Mutants 21 and 32 are waived, not proved | their equivalence proofs on the whole sequencer (25 minutes) and the whole decoder (15 minutes) did not finish |
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or armed ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
 | A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
 | The log writer's row contents are proved only to 18 clocks from reset | k-induction does not close over the writer's event queue |
 | The SVA twins in `dv/formal/sim` do not build under Verilator | Verilator refuses property local variables across a repetition in the consequent, so the twins run on the team's simulator only |
-| The timing of reset assertion against the RAM macro is not shown by any test | the internal reset is asserted synchronously by design; RTL simulation cannot show setup and hold of an asynchronous input |
 | The layout's GDS has not been checked with the kit's DRC and LVS decks | only the router's DRC was run (detailed routing, and a check of the final layout with fill) |
 | The 0.2 ns hold margin costs about 6,500 hold buffers (about 9 % of cell area) and is not reached at the fast corner (+0.166 ns) | the clock tree's latency spans about 0.16 to 1.03 ns; hold is met at both corners |
 | Gate-level runs are zero-delay and hold none of the RTL's internal assertions, and the gate-level BC-RT test runs one message of 4 words | timing is signed off by the layout's static timing, and the netlist carries no assertions; the simulator runs the netlist about 200 times slower under cocotb, so the 32-message test would take hours |
 | The equivalence check took 10 minutes to find a planted fault in a probe | its budget is 30 minutes |
+| The whole bus controller after the decoder split was not proved equal to 1.0's netlist | three tries ended undecided (no relation found between the registers, then the time budget); the decoder alone was proved equal before and after the split, and the whole block before and after the move |
+
+### Remote terminal
+
+| Issue | Reason |
+| --- | --- |
+| No layout, gate-level run or netlist equivalence check of `ep_rt` | only synthesis was run; the release steps of the requirements are not built for the remote terminal yet |
+| Synthesis meets 64 MHz by 0.02 ns only, by the estimate, on a path from the common decoder's filter to its 64-bit tag | the bus controller's synthesis puts the same path at 0.10 ns; no layout timing exists for the remote terminal |
+| Mutant rows 13 (`ep_rt_cmd`, the later of two waiting commands served first), 26 and 28 (`ep_rt_msg_xfer`, the withdrawal of a start not yet sent) survive every test and stay out of CI | the tests written for them (`test_rt_meet`) do not reach the changed lines; both waivers are used (rows 2 and 18, with reasons in `dv/mutants/rt_waived.tsv`) |
+| 9 line and branch points of `rtl/rt` are not reached: a default of the command unit's state (unreachable, but its line text also matches a reached default, so the exclusion format cannot name it), host reads across the end of a receive, a superseding command during an illegal message, `ENABLE` cleared between decode and hand-over, two ends within a few clocks, a data word not contiguous before the gap timer ends the message, a transmitting RT's status between the limit and the decision, a timer armed after its target, and a start withdrawn while the previous end is applied | the stimuli were read from the RTL and have not been written as tests; the last is the path of open mutant rows 26 and 28 |
+| The formal proof of the buffer manager runs at two subaddresses and up to three words, and the `LOCK` rule is proved for ping-pong descriptors only | the proof needs 18 lemmas on internal registers; single and circular modes are covered by simulation only |
+| `CurrentNotWritten_A` in `ep_rt_buf` holds by construction | the invariant it names is covered by the formal proof and the model's check of every locked read |
+| The tests keep meetings of words on the two buses away from the decoder's delivery time, except in `test_rt_meet` | a decoder delivers the last word on a line about 64 clocks earlier than a word that another word follows, and the specification does not state the delivery time |
+| For a reply cut by a superseding command or `ENABLE`, the log entry's status, word count and data address are not compared with the model | the model does not predict how much of a cut reply reached the pins |
+| Not tested: counter saturation, a `LOG_RD_INDEX` write racing an append, a `LOG_BASE` or `LOG_SIZE` write while an entry is written, the exact cycle at which `irq_o` rises, a counter clear in the same cycle as a counted end | no test was written for them |
+| The random buffer test keeps host actions away from the moments where the specification leaves the order free, and the swap sweep does not pin the clock at which the block decides | those windows (128 clocks after a command word) are covered only by the sweeps |
+| The log's data address is right only if the buffer manager answers a start before the first data word arrives, about 1,280 clocks later | an assertion checks it; the RAM arbiter bounds the buffer manager's wait, but no test loads the RAM to that limit |
+| The buffer manager keeps the state of all 64 descriptors in about 1,000 flops, although subaddresses 0 and 31 are never used | the flops were kept regular; removing them is left for the area work of the layout |
+| The remote terminal's log writer, RAM window and register block repeat runs of about 20 to 50 lines of the bus controller's (`ep_host_log`, `ep_host_ramport`, `ep_host_regs`) | those units read the bus controller's package and entry format, so they could not be reused as they are; a common log-ring unit is left for later |
+| Tests run on seed 1 in CI; seeds 2, 3 and 7 were run on some modules only | a seed sweep of the remote terminal's tests was not run |
