@@ -102,15 +102,34 @@ module ep_mnch_dec
   assign line_next = line_e'(line_next_raw);
 
   // pin time of the level now at the filter output
+  // the upper part is also kept one less, for a lag that borrows from the
+  // lower part, so the tag needs no carry chain behind the sync decision
+  localparam int unsigned TagLowW = LagW;
+  localparam int unsigned PinLessClks = DecInputLatency - 1 + (1 << TagLowW);
   chip_time_t pin_time_q;
+  chip_time_t pin_time_less;
+  logic [TimeW-1:TagLowW] pin_upper_less_q;
+  logic [TagLowW:0] tag_low;
+  chip_time_t tag_d;
+  logic unused_less;
+
+  assign pin_time_less = time_i - TimeW'(PinLessClks);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pin_time_q <= '0;
+      pin_upper_less_q <= '0;
     end else begin
       pin_time_q <= time_i - TimeW'(DecInputLatency - 1);
+      pin_upper_less_q <= pin_time_less[TimeW-1:TagLowW];
     end
   end
+
+  // pin time less the lag, which is below one lower part
+  assign tag_low = {1'b0, pin_time_q[TagLowW-1:0]} - {1'b0, line_lag};
+  assign unused_less = ^pin_time_less[TagLowW-1:0];
+  assign tag_d[TagLowW-1:0] = tag_low[TagLowW-1:0];
+  assign tag_d[TimeW-1:TagLowW] = tag_low[TagLowW] ? pin_upper_less_q : pin_time_q[TimeW-1:TagLowW];
 
   // blanking after the own transmission
   logic [BlankW-1:0] blank_count_q;
@@ -469,7 +488,7 @@ module ep_mnch_dec
       first_half_q <= LINE_IDLE;
       err_manchester_q <= 1'b0;
     end else if (mid_sync) begin
-      tag_q <= pin_time_q - TimeW'(line_lag);
+      tag_q <= tag_d;
       sync_q <= (line == LINE_LOW) ? SYNC_CMD : SYNC_DATA;
       contiguous_q <= sync_pinned;
       data_q <= '0;
