@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: equiv-run.sh WORK_DIR NETLIST STAGES_DIR THREADS BUDGET_S LIBERTY...
 # EQUIV_TOP names the top module, ep_bc unless set
+# EQUIV_RESET names an active-low reset from which both designs start, if set
 # proves NETLIST equal to WORK_DIR/in/ref.v with eqcheck; only a proof passes
 set -euo pipefail
 work="$1"
@@ -56,6 +57,11 @@ budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+
+# two versions whose registers do not pair one to one are compared from reset
+if [ -n "${EQUIV_RESET:-}" ]; then
+  printf 'reset: {%s: 0}\nreset_cycles: 1\n' "$EQUIV_RESET" >> "$work/job.yaml"
+fi
 
 cd "$work"
 status=0

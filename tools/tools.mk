@@ -14,16 +14,19 @@ ELAB_CMD = gatesyn lint --top ep_bc --rules chip --no-latches --check-all \
   -I rtl/common/pkg -F rtl/ep_bc.f
 
 SYNTH_DIR := build/synth
-SYNTH_CMD = gatesyn --top ep_bc \
-  --lib $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
-  --lib $(IHP_SRAM)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib \
-  --lef $(IHP_STDCELL)/lef/sg13g2_tech.lef --lef $(IHP_STDCELL)/lef/sg13g2_stdcell.lef \
-  --lef $(IHP_SRAM)/lef/$(SRAM_MACRO).lef \
-  --sdc syn/ep_bc.sdc --same-polarity --threads $(NPROC) \
-  --blackbox $(SRAM_MACRO) -I rtl/common/pkg -o $(SYNTH_DIR)/ep_bc.v --stat $(SYNTH_DIR)/cells.txt \
-  syn/sram_macro_stub.v -F rtl/ep_bc.f
-# the synthesis summary line that holds the cell count and the slack
-SYNTH_SUMMARY_PATTERN := FLOW-040
+SYNTH_LIBS := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(IHP_SRAM)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
+SYNTH_LEFS := $(IHP_STDCELL)/lef/sg13g2_tech.lef $(IHP_STDCELL)/lef/sg13g2_stdcell.lef \
+  $(IHP_SRAM)/lef/$(SRAM_MACRO).lef
+# the bus controller is built for nine tenths of the period, which leaves
+# about 1.5 ns of the clock to the wires of a larger die
+SYNTH_FIGURES := aim 0.9
+SYNTH_CMD = SYNTH_TOP=ep_bc SYNTH_OUT=$(SYNTH_DIR) SYNTH_THREADS=$(NPROC) SYNTH_LIBS="$(SYNTH_LIBS)" \
+  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_FIGURES="$(SYNTH_FIGURES)" SYNTH_SDC=syn/ep_bc.sdc \
+  SYNTH_INCLUDE=rtl/common/pkg SYNTH_BLACKBOX=$(SRAM_MACRO) SYNTH_EXTRA_FILES=syn/sram_macro_stub.v \
+  SYNTH_FILELIST=rtl/ep_bc.f gatesyn tools/synth.tcl
+# the synthesis summary lines: cell count and slack, and the latest paths
+SYNTH_SUMMARY_PATTERN := FLOW-040\|^latest path
 
 # layout: the stock OpenROAD flow with laypnr in place of openroad; the flow's
 # own synthesis is skipped (-o), and the project's netlist and SDC are taken
@@ -40,7 +43,6 @@ PNR_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # synthesis also writes its inner stages, which guide the equivalence check
 SYNTH_STAGES := $(SYNTH_DIR)/stages
-SYNTH_CMD += --stages $(SYNTH_STAGES)
 
 # equivalence of a netlist with the RTL, the RAM macro compared at its pins
 EQUIV_LIBS := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
