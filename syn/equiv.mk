@@ -28,7 +28,8 @@ equiv-routed: $(SYNTH_STAGES)/hints.lec
 	$(EQUIV_RUN) $(EQUIV_DIR)/routed $(ROUTED_NETLIST) $(SYNTH_STAGES) $(NPROC) $(EQUIV_BUDGET_S) $(EQUIV_LIBS)
 
 # one unit alone: UNIT_NETLIST, synthesized by synth-unit from any version of
-# the unit's RTL (UNIT_RTL), is proved equal to the unit's RTL in this tree
+# the unit's RTL (UNIT_RTL), is proved equal to the unit's RTL in this tree;
+# both start from reset, because two versions need not pair their registers
 UNIT_TOP ?= ep_mnch_dec
 UNIT_RTL ?= rtl
 UNIT_INCLUDE = $(UNIT_RTL)/common/pkg
@@ -49,5 +50,5 @@ equiv-unit:
 	rm -rf $(EQUIV_DIR)/$(UNIT_TOP) && mkdir -p $(EQUIV_DIR)/$(UNIT_TOP)/in
 	$(UNIT_REF_CMD) -o $(EQUIV_DIR)/$(UNIT_TOP)/in/ref.v --findings $(EQUIV_DIR)/$(UNIT_TOP)/in/findings.txt \
 	  > $(EQUIV_DIR)/$(UNIT_TOP)/ref.log 2>&1 || { tail -20 $(EQUIV_DIR)/$(UNIT_TOP)/ref.log; exit 1; }
-	EQUIV_TOP=$(UNIT_TOP) $(EQUIV_RUN) $(EQUIV_DIR)/$(UNIT_TOP) $(UNIT_NETLIST) $(UNIT_STAGES) $(NPROC) \
+	EQUIV_TOP=$(UNIT_TOP) EQUIV_RESET=rst_ni $(EQUIV_RUN) $(EQUIV_DIR)/$(UNIT_TOP) $(UNIT_NETLIST) $(UNIT_STAGES) $(NPROC) \
 	  $(EQUIV_BUDGET_S) $(UNIT_LIB)
