@@ -328,6 +328,14 @@ itself, and the confirmation, word end and hold count from the tag, so
 ``DecInputLatency``, ``DecConfirmDelay`` and ``DecEndDelay`` do not depend on
 the bit decision.
 
+The tag is the pin time of the level at the filter output less the lag of
+the mid-sync crossing, which is under 16 clocks. Beside the pin time, the
+decoder registers its upper 60 bits less one. In the cycle of the sync
+decision only the low 4 bits are subtracted, and their borrow chooses one of
+the two registered upper parts, so no 64-bit carry chain follows the filter
+and the sync hunt. The tag at the outputs is the same value in the same cycle
+as a full subtraction would give.
+
 The held crossing covers the case in which every crossing before it, onset
 included, is displaced by the full jitter one way and it alone is displaced
 the other way. When the crossing after it is displaced as far as it is, the
@@ -353,3 +361,15 @@ Ends, ping-pong and health
   the demoted bitmap.
 * ``health_req`` asks for a snapshot or, with ``health_restore``, a restore
   of one entry. The host holds it until ``health_ack``.
+
+Chip time arithmetic
+--------------------
+
+No 64-bit sum or comparison of the chip time follows a decision in the same
+cycle. The decoder forms its tags as described above. The scheduler compares
+``chip_time_i`` with ``START_TIME - 1``, formed a cycle earlier from the
+register, so its start flag holds ``chip_time_i >= START_TIME`` with only a
+comparator behind the input. The sequencer measures response times, timeouts
+and word deadlines on the low 16 bits of tags and chip time
+(``WindowW``). Those intervals are set by 12-bit registers plus at most a
+word time, far below the 2^15 clocks at which a difference would change sign.
