@@ -85,3 +85,4 @@ UNIT_SYNTH_CMD = gatesyn --top $(UNIT_TOP) --lib $(UNIT_LIB) \
   --sdc syn/ep_bc.sdc --same-polarity --threads $(NPROC) --stages $(UNIT_DIR)/stages \
   -I $(UNIT_INCLUDE) -o $(UNIT_DIR)/$(UNIT_TOP).v $(UNIT_FILES)
 UNIT_REF_CMD = gatesyn ref --top $(UNIT_TOP) --lib $(UNIT_LIB) -I $(UNIT_INCLUDE) $(UNIT_FILES)
+include tools/rt.mk
