@@ -12,20 +12,22 @@ SYNTH_INPUTS := $(addprefix rtl/,$(shell cat rtl/ep_bc.f)) $(wildcard rtl/common
 $(SYNTH_NETLIST) $(SYNTH_STAGES)/hints.lec &: $(SYNTH_INPUTS)
 	$(MAKE) --no-print-directory synth
 
+# a proof in folder $(1) of netlist $(2) of block $(3) against the RTL that
+# reference command $(4) reads, with synthesis stages $(5) as hints
+define EQUIV_PROOF
+rm -rf $(1) && mkdir -p $(1)/in
+$(4) -o $(1)/in/ref.v --findings $(1)/in/findings.txt > $(1)/ref.log 2>&1 || { tail -20 $(1)/ref.log; exit 1; }
+EQUIV_TOP=$(3) $(EQUIV_RUN) $(1) $(2) $(5) $(NPROC) $(EQUIV_BUDGET_S) $(EQUIV_LIBS)
+endef
+
 equiv-synth: $(SYNTH_NETLIST) $(SYNTH_STAGES)/hints.lec
-	rm -rf $(EQUIV_DIR)/synth && mkdir -p $(EQUIV_DIR)/synth/in
-	$(EQUIV_REF_CMD) -o $(EQUIV_DIR)/synth/in/ref.v --findings $(EQUIV_DIR)/synth/in/findings.txt \
-	  > $(EQUIV_DIR)/synth/ref.log 2>&1 || { tail -20 $(EQUIV_DIR)/synth/ref.log; exit 1; }
-	$(EQUIV_RUN) $(EQUIV_DIR)/synth $(SYNTH_NETLIST) $(SYNTH_STAGES) $(NPROC) $(EQUIV_BUDGET_S) $(EQUIV_LIBS)
+	$(call EQUIV_PROOF,$(EQUIV_DIR)/synth,$(SYNTH_NETLIST),ep_bc,$(EQUIV_REF_CMD),$(SYNTH_STAGES))
 
 # the layout flow names its final netlist in ROUTED_NETLIST
 equiv-routed: $(SYNTH_STAGES)/hints.lec
 	@test -n "$(ROUTED_NETLIST)" || { echo "FAIL: ROUTED_NETLIST is not set"; exit 1; }
 	@test -s "$(ROUTED_NETLIST)" || { echo "FAIL: no routed netlist $(ROUTED_NETLIST)"; exit 1; }
-	rm -rf $(EQUIV_DIR)/routed && mkdir -p $(EQUIV_DIR)/routed/in
-	$(EQUIV_REF_CMD) -o $(EQUIV_DIR)/routed/in/ref.v --findings $(EQUIV_DIR)/routed/in/findings.txt \
-	  > $(EQUIV_DIR)/routed/ref.log 2>&1 || { tail -20 $(EQUIV_DIR)/routed/ref.log; exit 1; }
-	$(EQUIV_RUN) $(EQUIV_DIR)/routed $(ROUTED_NETLIST) $(SYNTH_STAGES) $(NPROC) $(EQUIV_BUDGET_S) $(EQUIV_LIBS)
+	$(call EQUIV_PROOF,$(EQUIV_DIR)/routed,$(ROUTED_NETLIST),ep_bc,$(EQUIV_REF_CMD),$(SYNTH_STAGES))
 
 # one unit alone: UNIT_NETLIST, synthesized by synth-unit from any version of
 # the unit's RTL (UNIT_RTL), is proved equal to the unit's RTL in this tree;

@@ -7,7 +7,7 @@ from pathlib import Path
 
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
-FLOW_PATH = Path("ihp-sg13g2/ep_bc/base")
+PLATFORM = "ihp-sg13g2"
 
 NUMBER_KEYS = {
     "cells": int,
@@ -72,12 +72,14 @@ def count_drc(path):
 
 # exit 1 on an unmet criterion, 2 on a missing report or a line that cannot be read
 def main():
-    if len(sys.argv) != 2:
-        print("usage: pnr_report.py BUILD_DIR", file=sys.stderr)
+    if len(sys.argv) not in (2, 3):
+        print("usage: pnr_report.py BUILD_DIR [BLOCK]", file=sys.stderr)
         return 2
     build = Path(sys.argv[1])
-    reports = build / "reports" / FLOW_PATH
-    results = build / "results" / FLOW_PATH
+    block = sys.argv[2] if len(sys.argv) == 3 else "ep_bc"
+    flow_path = Path(PLATFORM, block, "base")
+    reports = build / "reports" / flow_path
+    results = build / "results" / flow_path
 
     try:
         figures, slacks = read_signoff(reports / "6_signoff.rpt")
@@ -93,7 +95,7 @@ def main():
     failures = []
     if figures["recovery_removal_checks"] != 1:
         failures.append("recovery and removal checks were off at sign-off")
-    print(f"layout of ep_bc, {build}")
+    print(f"layout of {block}, {build}")
     print(f"  {'cells, fill excluded':34} {figures['cells']} ({figures['macros']} macro)")
     print(f"  {'cell area':34} {figures['area_um2']:.0f} um2 "
           f"in a core of {figures['core_area_um2']:.0f} um2")
