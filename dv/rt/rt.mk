@@ -9,4 +9,4 @@ include dv/rt/build.mk
 include dv/rt/tests.mk
 include dv/rt/mutants.mk
 include dv/rt/coverage.mk
-include syn/rt_signoff.mk
+include syn/rt_signoff.mk dv/rt/gate.mk
