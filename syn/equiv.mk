@@ -16,7 +16,7 @@ $(SYNTH_NETLIST) $(SYNTH_STAGES)/hints.lec &: $(SYNTH_INPUTS)
 # reference command $(4) reads, with synthesis stages $(5) as hints
 define EQUIV_PROOF
 rm -rf $(1) && mkdir -p $(1)/in
-$(4) -o $(1)/in/ref.v --findings $(1)/in/findings.txt > $(1)/ref.log 2>&1 || { tail -20 $(1)/ref.log; exit 1; }
+$(4) $(call EQUIV_REF_OUT,$(1)/in) > $(1)/ref.log 2>&1 || { tail -20 $(1)/ref.log; exit 1; }
 EQUIV_TOP=$(3) $(EQUIV_RUN) $(1) $(2) $(5) $(NPROC) $(EQUIV_BUDGET_S) $(EQUIV_LIBS)
 endef
 
@@ -50,7 +50,7 @@ synth-unit:
 equiv-unit:
 	@test -s "$(UNIT_NETLIST)" || { echo "FAIL: no unit netlist $(UNIT_NETLIST)"; exit 1; }
 	rm -rf $(EQUIV_DIR)/$(UNIT_TOP) && mkdir -p $(EQUIV_DIR)/$(UNIT_TOP)/in
-	$(UNIT_REF_CMD) -o $(EQUIV_DIR)/$(UNIT_TOP)/in/ref.v --findings $(EQUIV_DIR)/$(UNIT_TOP)/in/findings.txt \
+	$(UNIT_REF_CMD) $(call EQUIV_REF_OUT,$(EQUIV_DIR)/$(UNIT_TOP)/in) \
 	  > $(EQUIV_DIR)/$(UNIT_TOP)/ref.log 2>&1 || { tail -20 $(EQUIV_DIR)/$(UNIT_TOP)/ref.log; exit 1; }
 	EQUIV_TOP=$(UNIT_TOP) EQUIV_RESET=rst_ni $(EQUIV_RUN) $(EQUIV_DIR)/$(UNIT_TOP) $(UNIT_NETLIST) $(UNIT_STAGES) $(NPROC) \
 	  $(EQUIV_BUDGET_S) $(UNIT_LIB)
