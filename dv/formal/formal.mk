@@ -10,6 +10,10 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS)) formal-sva
 FORMAL_PROOFS += rt_buf
 FORMAL_TARGETS += formal-rt_buf
 
+# remote terminal message engine with its command unit and encoders
+FORMAL_PROOFS += rt_msg
+FORMAL_TARGETS += formal-rt_msg
+
 .PHONY: formal $(FORMAL_TARGETS)
 
 # every proof runs, side by side, and the target fails at the end if any
