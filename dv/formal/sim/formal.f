@@ -30,4 +30,15 @@ ep_log_bench.sv
 ../rt_buf_formal.sv
 rt_buf_sva.sv
 rt_buf_bench.sv
+../../../rtl/rt/ep_rt_cmd.sv
+../../../rtl/rt/ep_rt_msg_timer.sv
+../../../rtl/rt/ep_rt_msg_phase.sv
+../../../rtl/rt/ep_rt_msg_xfer.sv
+../../../rtl/rt/ep_rt_msg_status.sv
+../../../rtl/rt/ep_rt_msg_end.sv
+../../../rtl/rt/ep_rt_msg.sv
+../rt_msg_observer.sv
+../rt_msg_formal.sv
+rt_msg_sva.sv
+rt_msg_bench.sv
 tb_formal.sv

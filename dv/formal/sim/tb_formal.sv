@@ -119,4 +119,20 @@ module tb_formal;
       .lock_waits_o  (buf_lock_waits)
   );
 
+  logic [31:0] msg_records;
+  logic [31:0] msg_stops;
+  logic [31:0] msg_drops;
+  logic [31:0] msg_shutdown_ends;
+  logic [31:0] msg_replies;
+
+  rt_msg_bench u_msg_bench (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .records_o      (msg_records),
+      .stops_o        (msg_stops),
+      .drops_o        (msg_drops),
+      .shutdown_ends_o(msg_shutdown_ends),
+      .replies_o      (msg_replies)
+  );
+
 endmodule

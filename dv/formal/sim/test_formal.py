@@ -35,6 +35,11 @@ async def random_traffic(dut):
         "buffer flips at an unlock": dut.buf_lock_flips.value.to_unsigned(),
         "buffer transmit swaps": dut.buf_swaps.value.to_unsigned(),
         "lock writes behind a decided commit": dut.buf_lock_waits.value.to_unsigned(),
+        "message engine end records": dut.msg_records.value.to_unsigned(),
+        "message engine replies": dut.msg_replies.value.to_unsigned(),
+        "transmissions stopped by a superseding command": dut.msg_stops.value.to_unsigned(),
+        "broadcast receives dropped for their sender": dut.msg_drops.value.to_unsigned(),
+        "ends on a shut-down bus": dut.msg_shutdown_ends.value.to_unsigned(),
     }
     for name, count in reached.items():
         dut._log.info("%s: %d", name, count)
