@@ -273,3 +273,126 @@ receive commit changes no flop, so a ``LOCK`` done can come before its state
 row (message count and tag) is written. The proof does not cover
 circular-mode pointers, the data words themselves or more than two
 subaddresses.
+
+Remote terminal message engine
+------------------------------
+
+The rules that keep the remote terminal off the wrong bus and give every
+command one end depend on races between the two buses, the command look-up
+and the reply timer, which random traffic meets rarely. They are proved on
+the command unit, the message engine and both encoders together, with the
+harness ``rt_msg_formal`` and the observer ``rt_msg_observer``. The units
+keep the product's widths and timer lengths. The harness is small because
+the decoders, the buffer manager, the host unit and the RAM are left out and
+their ports are free inputs under the rules below. The reset reaches the
+encoders' pin flops directly, without the reset synchronizer.
+
+================ ==============================================================
+Neighbour        Assumed
+================ ==============================================================
+decoders         every word and sync tag is at most 1,280 clocks old when it
+                 is delivered; a confirmed sync is followed by its word within
+                 1,280 clocks, with no other sync between; ``hold`` stays high
+                 at most 1,280 clocks after its rise or after a sync; a bus
+                 delivers a command for this RT only after the command unit
+                 has taken the previous one from that bus
+RAM arbiter      a request of the command unit is granted within two waiting
+                 cycles, and its read data follows two cycles after the grant
+host unit        ``RESP_DELAY`` is 320 to 768 and ``RTRT_TIMEOUT`` 256 to
+                 8191; the address is not 31; every other field may change in
+                 any cycle
+buffer manager   a done answers only a start or end that is waiting for it;
+                 transmit data and ``end_ready`` are free
+================ ==============================================================
+
+The last decoder rule stands for the spacing of words on one bus. Words
+arrive at least 1,280 clocks apart, and ``rt_lemma_lookup`` proves that a
+look-up ends within 28 clocks of its command word.
+
+========================= ========================================== ============
+Property                  Rule                                       Result
+========================= ========================================== ============
+rt_one_bus                ``tx_inh`` is never low on both buses      proved, k = 4
+rt_not_shut_down          a transmitter is never active on a bus     proved, k = 4
+                          that is shut down
+rt_supersede_stops        both buses' pins are idle in the two       proved, k = 4
+                          cycles after the supersede strobe
+rt_record_owed            an end record belongs to the validated     proved, k = 4
+                          command without an end (its command word,
+                          tag and bus), and to none that was dropped
+rt_ended_before_next      a command has ended, by its record or by   proved, k = 4
+                          the drop of a broadcast receive for its
+                          sender, by the next validation
+rt_end_bound              an open command ends within 45,343 clocks  proved, k = 4
+                          of its last event (below)
+========================= ========================================== ============
+
+The end records are observed where the engine pushes them into its queue
+towards the log writer. A broadcast receive followed by a transmit command
+for this RT on its bus is dropped with no record, as the interface
+specification states, and the observer counts that drop as its end.
+
+End bound
+~~~~~~~~~
+
+The events of a message are its validation, a word, sync or release of
+``hold`` on its bus, a start or mid-parity of its transmitter, and a command
+for this RT on either bus. The bound is the longest wait from one event to
+the next while the message is open, taken over the phases. A timed wait is
+its timer's offset less one clock at most, because the timer fires in the
+cycle before its target and a tag is never later than the delivery of its
+word.
+
+===================== ================================================= ==========
+Wait                  Reason                                            Clocks
+===================== ================================================= ==========
+next data word sync   the watch timer from the last word's ``S``        1,425
+                      (``S + 1280 + 82 + 64``)
+word after its sync   decoder rule                                      1,280
+RT-RT status          ``Q`` and the decoder's confirmation, from ``S``  9,424
+                      of the second command (``1152 + 8191 + 82``)
+reply start           ``P + RESP_DELAY - 96``, from ``S`` of the last   1,822
+                      word (``1055 + 768``)
+reply held by line    reply start and a ``hold`` of 1,280               3,102
+reply on a shut-down  held reply start and the 33 words withheld        45,342
+bus                   (``33 * 1280``)
+transmitted word      from one mid-parity to the next                   1,312
+superseded message    look-up of the superseding command                29
+===================== ================================================= ==========
+
+The largest wait, a message on a shut-down bus with the longest
+``RESP_DELAY`` and a held reply of 32 data words, gives the bound of
+45,343 clocks with the cycle of the end itself. The other phases are bounded
+well below it.
+
+Lemmas and twins
+~~~~~~~~~~~~~~~~
+
+Twenty-seven strengthening lemmas (``rt_lemma_*``) tie the observer to the
+encoders' buffer and sending state, the message phase, the strobes not yet
+handed over, the reply flags, the timer count and the look-up state of the
+command unit. They name internal registers and state codes of ``ep_rt_cmd``,
+``ep_rt_msg`` and ``ep_mnch_enc`` and must follow them. The cover task
+reaches an end record, a superseding command while a status word waits in
+an encoder and the drop of a broadcast receive, each within 12 clocks. A
+transmission takes longer than the cover depth and is reached by the twins.
+
+``rt_msg_bench`` drives the same harness in ``tb_formal`` with two decoder
+models that send commands for this RT, for another RT and for all, mode
+codes (shutdown, override, reset and others), data words, RT-RT second
+commands and status words, parity errors, missing words and noise that forms
+no sync, on both buses at once. The twins in ``rt_msg_sva`` check the
+properties above as concurrent assertions, the supersede rule with a
+repetition and the end rules with ``until``. The test requires end records,
+replies, transmissions stopped by a superseding command, dropped broadcast
+receives and ends on a shut-down bus to be reached.
+
+``make formal-rt_msg`` runs the proof and cover tasks, and ``make formal``
+includes it.
+
+The proof does not cover the decoders, whose rules above are assumed, the
+queue from the engine to the log writer, the content of the end records
+beyond their command, tag and bus, or the rule that no transmission starts
+on a line another sender occupies. It also does not show that the engine
+makes progress when events keep coming. The bound only limits the gap
+between two events.
