@@ -2,31 +2,31 @@ module rt_msg_formal
   import ep_common_pkg::*;
   import ep_rt_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  chip_time_t                   time_i,
-    input  rt_cfg_t                      cfg_i,
-    input  logic          [NumBuses-1:0] word_valid_i,
-    input  rx_word_t      [NumBuses-1:0] word_i,
-    input  logic          [NumBuses-1:0] sync_valid_i,
-    input  chip_time_t    [NumBuses-1:0] sync_tag_i,
-    input  logic          [NumBuses-1:0] hold_i,
-    input  logic          [NumBuses-1:0] receiving_i,
-    input  logic                         gnt_i,
-    input  ram_data_t                    rdata_i,
-    input  logic                         start_done_i,
-    input  word_addr_t                   start_addr_i,
-    input  logic                         tx_valid_i,
-    input  logic          [        15:0] tx_data_i,
-    input  logic                         end_done_i,
-    input  logic                         end_ready_i,
-    output logic          [NumBuses-1:0] supersede_o,
-    output logic                         cmd_valid_o,
-    output logic                         ram_req_o,
-    output logic          [NumBuses-1:0] tx_inh_o,
-    output logic                         end_valid_o,
-    output logic                         record_o,
-    output rt_end_t                      record_end_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  chip_time_t                time_i,
+    input  rt_cfg_t                   cfg_i,
+    input  logic       [NumBuses-1:0] word_valid_i,
+    input  rx_word_t   [NumBuses-1:0] word_i,
+    input  logic       [NumBuses-1:0] sync_valid_i,
+    input  chip_time_t [NumBuses-1:0] sync_tag_i,
+    input  logic       [NumBuses-1:0] hold_i,
+    input  logic       [NumBuses-1:0] receiving_i,
+    input  logic                      gnt_i,
+    input  ram_data_t                 rdata_i,
+    input  logic                      start_done_i,
+    input  word_addr_t                start_addr_i,
+    input  logic                      tx_valid_i,
+    input  logic       [        15:0] tx_data_i,
+    input  logic                      end_done_i,
+    input  logic                      end_ready_i,
+    output logic       [NumBuses-1:0] supersede_o,
+    output logic                      cmd_valid_o,
+    output logic                      ram_req_o,
+    output logic       [NumBuses-1:0] tx_inh_o,
+    output logic                      end_valid_o,
+    output logic                      record_o,
+    output rt_end_t                   record_end_o
 );
 
   rt_state_t state;
@@ -194,13 +194,13 @@ module rt_msg_formal
   logic end_open_q;
 
   assign buf_start_done = start_done_i && start_open_q;
-  assign buf_end_done = end_done_i && end_open_q;
-  assign buf_tx_valid = tx_valid_i;
+  assign buf_end_done   = end_done_i && end_open_q;
+  assign buf_tx_valid   = tx_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_open_q <= 1'b0;
-      end_open_q <= 1'b0;
+      end_open_q   <= 1'b0;
     end else begin
       if (buf_start_valid) begin
         start_open_q <= 1'b1;
@@ -389,7 +389,7 @@ module rt_msg_formal
 
   assign waiting = 3'(u_cmd.slot_valid_q[0]) + 3'(u_cmd.slot_valid_q[1]) + 3'(cmd_valid_o);
   assign msg_bus = u_msg.msg_q.bus;
-  assign phase = u_msg.phase_q;
+  assign phase   = u_msg.phase_q;
 
   for (genvar bus = 0; bus < NumBuses; bus++) begin : g_lemma
     assign sending[bus] = g_bus[bus].u_enc.sending_q;
@@ -530,9 +530,9 @@ module rt_msg_formal
   always_comb begin
     unique case (u_cmd.state_q)
       CMD_TABLE: serve_left = 6'(ServeMax) - 6'(ram_wait_q);
-      CMD_DESC: serve_left = 6'd5 - 6'(ram_wait_q);
-      CMD_WAIT: serve_left = read_q[0] ? 6'd2 : 6'd1;
-      default: serve_left = '0;
+      CMD_DESC:  serve_left = 6'd5 - 6'(ram_wait_q);
+      CMD_WAIT:  serve_left = read_q[0] ? 6'd2 : 6'd1;
+      default:   serve_left = '0;
     endcase
   end
 

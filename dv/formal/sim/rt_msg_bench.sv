@@ -100,8 +100,8 @@ module rt_msg_bench
   function automatic logic [15:0] random_command(input logic receive_only);
     command_t field;
     logic [2:0] mode_pick;
-    field.rt = ($urandom_range(3) == 0) ? rt_addr_t'(BroadcastRt) :
-        ($urandom_range(5) == 0) ? OtherRt : OwnRt;
+    field.rt = ($urandom_range(3) == 0) ?
+        rt_addr_t'(BroadcastRt) : ($urandom_range(5) == 0) ? OtherRt : OwnRt;
     field.transmit = receive_only ? 1'b0 : 1'($urandom_range(1));
     field.subaddress = 5'($urandom_range(3, 1));
     field.count = 5'($urandom_range(3, 1));

@@ -36,8 +36,8 @@ module rt_msg_sva
   // broadcast receive, and none for a command already ended
   `EP_ASSERT(RtRecordOwed_A, record_ok_i)
   `EP_ASSERT(RtEndedBeforeNext_A, cmd_valid_i |=> !cmd_valid_i until (record_i || dropped_i))
-  `EP_ASSERT(RtEndOnce_A, (record_i || dropped_i) && !cmd_valid_i |=> !record_i && !dropped_i until
-                          cmd_valid_i)
+  `EP_ASSERT(RtEndOnce_A,
+             (record_i || dropped_i) && !cmd_valid_i |=> !record_i && !dropped_i until cmd_valid_i)
   `EP_ASSERT(RtEndBound_A, open_i |-> age_i <= AgeW'(EndBound))
 
 endmodule
