@@ -177,10 +177,18 @@ def prove(row, work, timeout):
     if not (renamed(ROOT / row["file"], module, "gold", gold)
             and renamed(work / row["file"], module, "gate", gate)):
         return f"proof not built: module {module} not found once in {row['file']}"
-    text = miter_text(ROOT / row["file"], module)
+    # a row's own harness, with the neighbours' rules as assumptions, takes
+    # the place of the generated miter
+    harness = HERE / TABLE.stem.replace("mutants", "proofs") / f"m{int(row['id']):02d}.sv"
+    if harness.exists():
+        text = harness.read_text()
+        top = re.search(r"^module\s+(\w+)", text, re.M).group(1)
+    else:
+        text = miter_text(ROOT / row["file"], module)
+        top = f"{module}_miter"
     if text is None:
         return f"proof not built: the ports of {module} were not all read"
-    miter = proof / f"{module}_miter.sv"
+    miter = proof / f"{top}.sv"
     miter.write_text(text)
 
     # the rest of the RTL, unchanged, for the unit's submodules; the top is left out
@@ -189,8 +197,8 @@ def prove(row, work, timeout):
     sources = " ".join(str(path) for path in others + [gold, gate, FORMAL_POWER, miter])
     (proof / "miter.sby").write_text(
         "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
-        f"read_slang -DSYNTHESIS -DFORMAL -I{ROOT / 'rtl' / 'common' / 'pkg'} {sources} --top {module}_miter\n"
-        f"prep -top {module}_miter\n")
+        f"read_slang -DSYNTHESIS -DFORMAL -I{ROOT / 'rtl' / 'common' / 'pkg'} {sources} --top {top}\n"
+        f"prep -top {top}\n")
     try:
         proc = subprocess.run(["sby", "-f", "miter.sby"], cwd=proof, capture_output=True, text=True,
                               timeout=timeout)
