@@ -7,6 +7,7 @@ RT_TEST_TARGETS :=
 
 include dv/rt/build.mk
 include dv/rt/tests.mk
+include dv/rt/closure.mk
 include dv/rt/mutants.mk
 include dv/rt/coverage.mk
 include syn/rt_signoff.mk dv/rt/gate.mk
