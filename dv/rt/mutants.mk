@@ -1,9 +1,9 @@
 # remote terminal mutant rows, deliberate test bugs, each on a copy under build/mutants/rt-mNN
 
-# every unit's tests pass, so its rows join mutants-ci; the rows that no test
-# kills yet stay out, each listed in the README's known issues
+# every unit's tests pass, so its rows join mutants-ci; a row that no test
+# kills and no proof settles stays out, listed in the README's known issues
 RT_MUTANT_CI_UNITS := cmd msg buf host
-RT_MUTANT_OPEN := 13 26 28
+RT_MUTANT_OPEN :=
 RT_MUTANT_CI_IDS := $(filter-out $(RT_MUTANT_OPEN),$(shell seq 1 30))
 
 .PHONY: mutants-rt mutants-rt-ci
