@@ -62,7 +62,7 @@ async def enable_cleared_around_the_hand_over(dut):
         bench.expect_outcomes(ends, [] if ignored else ["DISABLED"], what)
         await bench.set_ctrl(True, True)
         await receive_after(bench, rng.randrange(2), 4, 0x340, what)
-    # the command counts from one clock on, and never again is ignored
+    # ignored up to one clear offset, and counted from there on
     switch = seen.index(False) if False in seen else len(seen)
     bench.checker.expect(0 < switch < len(seen) and not any(seen[switch:]),
                          f"ignored (True) or ended as DISABLED (False) by clear offset: {seen}")
@@ -79,7 +79,8 @@ async def superseded_during_an_illegal_receive(dut):
     await prepare(bench)
     rng = bench.random
     illegal = cmd(ADDRESS, 0, 5, 6)
-    await bench.table_bit(0 << 11 | 0 << 10 | 5 << 5 | 6)
+    # own, receive, subaddress 5, six words
+    await bench.table_bit(5 << 5 | 6)
     for bus in (0, 1):
         for offset in (1280 * 3 + 200, 1280 * 6 + 1152 + 100):
             s = bench.soon()
@@ -89,7 +90,6 @@ async def superseded_during_an_illegal_receive(dut):
             bench.expect_outcomes(ends, ["ILLEGAL", "OK"], f"superseded at S + {offset} on bus {1 - bus}")
     await bench.check_words(0x3A0, 8, "buffer of the illegal subaddress")
     bench.finish()
-
 
 
 async def stream_writes(bench, offset, value, until):
