@@ -2,13 +2,13 @@ module rt_mutant_13_proof
   import ep_common_pkg::*;
   import ep_rt_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input rt_cfg_t                    cfg_i,
-    input logic      [NumBuses-1:0]   dec_word_valid_i,
-    input rx_word_t  [NumBuses-1:0]   dec_word_i,
-    input logic                       gnt_i,
-    input ram_data_t                  rdata_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input rt_cfg_t                  cfg_i,
+    input logic      [NumBuses-1:0] dec_word_valid_i,
+    input rx_word_t  [NumBuses-1:0] dec_word_i,
+    input logic                     gnt_i,
+    input ram_data_t                rdata_i
 );
 
   // a decoder delivers one word in 1,280 clocks at most, far fewer than this
@@ -74,10 +74,10 @@ module rt_mutant_13_proof
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       granted_q <= '0;
-      waited_q <= '0;
+      waited_q  <= '0;
     end else begin
       granted_q <= {granted_q[0], ram_rsp.gnt};
-      waited_q <= (gold_ram_req.req && !ram_rsp.gnt) ? waited_q + 1'b1 : '0;
+      waited_q  <= (gold_ram_req.req && !ram_rsp.gnt) ? waited_q + 1'b1 : '0;
     end
   end
 
