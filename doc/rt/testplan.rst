@@ -372,8 +372,9 @@ Coverage
 
 ``make coverage-rt`` (``dv/rt/coverage.mk``) builds ``tb_ep_rt`` under
 Verilator with line and branch coverage, assertions and timing on, runs every
-module of ``RT_TB_MODULES`` on four jobs with the regression's seed, and
-merges the coverage data in ``build/cov_rt``. It counts the line and branch
+module of ``RT_TB_MODULES`` (with ``closure``, which ``dv/rt/closure.mk``
+adds) on ``RT_COV_JOBS`` jobs, the machine's cores by default, with the
+regression's seed, and merges the coverage data in ``build/cov_rt``. It counts the line and branch
 points of ``rtl/rt/`` after the exclusions of ``dv/coverage/rt_exclusions.txt``,
 each of which gives its reason, and reports the points of ``rtl/common/``
 apart, without a goal. The cover points are the counts that the tests log,
@@ -387,8 +388,8 @@ point is never reached. It writes ``build/cov_rt/summary.txt``, with the
 figures per file and every point not reached, and annotated sources in
 ``build/cov_rt/annotated``.
 
-One run on seed 1 and 4 jobs gave these figures. The machine was shared
-with other runs, at a load of about 40 on 8 cores.
+One run on seed 1 and two jobs gave these figures. The machine was shared
+with other runs.
 
 .. list-table::
    :header-rows: 1
@@ -397,61 +398,117 @@ with other runs, at a load of about 40 on 8 cores.
    * - Measure
      - Result
    * - line and branch points of ``rtl/rt/``, after the listed exclusions
-     - 598 of 607 (98.5 %)
+     - 600 of 606 (99.0 %), against a goal of 90 %
    * - line and branch points of ``rtl/common/``, after the listed exclusions
-     - 324 of 347 (93.4 %)
+     - 326 of 349 (93.4 %)
    * - cover points of the test plan
      - 155 of 155, with all 12 outcomes, all 128 mode code forms and all
        6 superseding phases
    * - cover properties of the RTL units
-     - 52 of 79
+     - 54 of 79
    * - test modules run
-     - 14 of 14, all passed
-   * - wall time on 4 jobs
-     - 413 s, with 1,196 s of processor time
+     - 15 of 15, all passed
+   * - wall time on two jobs
+     - about 14 minutes
 
-Three exclusions are state defaults of full or never-taken encodings, and
-one is the encoder's fail-safe count of 0, which the block's constant input
-never gives. The default of the command unit's state case stays counted, because
-its line text also matches the default of the mode code case, which is
+Three exclusions are state defaults of full or never-taken encodings, one is
+the encoder's fail-safe count of 0, which the block's constant input never
+gives, and one is a timer armed after its target. The nearest target of a
+timer is ``S + 1055 + RESP_DELAY``, at least ``S + 1375``, while a timer is
+armed when its word or command is handed over, about ``S + 1200`` plus a
+look-up of a few clocks, and ``chip_time_i`` counts every clock. The default
+of the command unit's state case stays counted, because its line text also
+matches the default of the mode code case, which is reached.
+
+The module ``test_rt_closure`` (``make test-rt-closure``) was written for the
+points that the other modules left. ``enable_cleared_around_the_hand_over``
+reaches ``DISABLED`` at the hand-over of a command, and
+``superseded_during_an_illegal_receive`` keeps ``ILLEGAL`` when a superseding
+command freezes an illegal message. These points of ``rtl/rt/`` are still not
 reached.
-
-The nine points of ``rtl/rt/`` not reached are these.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Point
-     - Stimulus that would reach it
+     - Reason
    * - ``ep_rt_buf.sv``, the end of a receive waiting for its last RAM write
-     - host RAM accesses at full rate across the valid end of a receive
+     - the last word is written a few clocks after it passes, and the end
+       follows it by a whole word or more; host reads at full rate across
+       receive ends of 1 to 8 words did not reach it
    * - ``ep_rt_cmd.sv``, the state default
-     - none, its four states fill two bits
-   * - ``ep_rt_msg.sv``, ``ILLEGAL`` kept when a superseding command
-       freezes an illegal message
-     - a command for this RT on the other bus while an illegal receive
-       message takes its data words or waits to reply
-   * - ``ep_rt_msg.sv``, ``DISABLED`` at the hand-over of a command
-     - ``ENABLE`` cleared between the decode of a command word and its
-       hand-over to the message engine
+     - its four states fill two bits, and the exclusion format cannot name
+       the line
    * - ``ep_rt_msg_end.sv``, a second end queued behind one not yet taken
-     - two message ends within the few clocks that the log takes for one
+     - reached only by ``seven_ends_under_log_restarts``, which fails on the
+       block and runs outside CI (``make test-rt-closure-open``)
    * - ``ep_rt_msg_phase.sv``, a data word that is not contiguous
-     - a gap before a data word that the decoder marks but the gap timer has
-       not yet ended
+     - a gap before a data word lets the line go idle, which ends the message
+       first; gaps of 20 to 200 clocks were run, and a sync whose first half
+       is stretched with no idle line, which the testbench's bus driver does
+       not form, is the stimulus left
    * - ``ep_rt_msg_phase.sv``, the transmitting RT's status sync after ``Q``
        before the timer decides
-     - a status word whose sync falls between the limit and the timer's
-       decision
-   * - ``ep_rt_msg_timer.sv``, a timer armed after its target
-     - a reply or RT-RT timer armed late, behind a slow buffer start
+     - the decision comes one sync confirmation time after ``Q``, so a
+       status with ``S`` from ``Q + 1`` to ``Q + 12`` was confirmed after the
+       timer fired
    * - ``ep_rt_msg_xfer.sv``, a start withdrawn while the previous message
        still ends
-     - a command superseded within the few clocks in which the previous
-       message's end is written
+     - the buffer manager ends a message in fewer clocks than the command
+       unit looks up the next command; a transmit superseding a receive 1 to
+       40 clocks after its command, with and without host reads, did not
+       reach it
 
-These stimuli were read from the RTL and have not been run. The points of
-``rtl/common/`` not reached are in the decoder (the pending crossing, the
-clamped and deferred grid corrections and the held crossing) and the
-encoder (the frame tick and the gap clamp).
+The points of ``rtl/common/`` not reached are in the decoder (the pending
+crossing, the clamped and deferred grid corrections and the held crossing)
+and the encoder (the frame tick and the gap clamp).
+
+Mutants
+-------
+
+The remote terminal's 30 mutant rows are in ``dv/mutants/rt_mutants.tsv``,
+and ``make mutants-rt-ci`` runs every one of them in CI
+(``RT_MUTANT_OPEN`` in ``dv/rt/mutants.mk`` is empty). A row is killed by the
+test case it names, or proved equivalent by the harness that
+``dv/mutants/rt_equivalent.tsv`` names. None is waived. The rows that no
+earlier test settled are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Fault
+     - Settled by
+   * - 2
+     - ``ep_rt_msg_end``, an end taken without the log writer's ready
+     - ``test_rt_closure.five_ends_under_log_restarts``, where a stream of
+       ``LOG_BASE`` writes holds the writer until its queue is full
+   * - 13
+     - ``ep_rt_cmd``, the later of two waiting commands served first
+     - proof ``rt_proofs/m13.sv``, both units with equal outputs
+   * - 18
+     - ``ep_rt_msg``, the reset value of ``status_parity_q``
+     - proof ``rt_proofs/m18.sv``, the mutated engine idle until its first
+       validated command
+   * - 26, 28
+     - ``ep_rt_msg_xfer``, the withdrawal of a start not yet sent
+     - ``test_rt_closure.enable_cleared_around_the_hand_over``
+
+One run of ``make mutants-rt-ci`` on two jobs gave 30 of 30 rows passed, 28
+killed by their cases and 2 proved equivalent, in about 15 minutes of wall
+time on a shared machine.
+
+The proof of row 13 assumes that a decoder delivers at most one word in any
+64 clocks and that the arbiter grants the command unit within four clocks and
+answers a read two clocks after its grant. These rules were read from the
+decoder and ``ep_host_arb`` and are not proved. The proof of row 18 shows a
+property of the mutated engine only. That the register is read in the
+transmit phase alone, and cleared at every validation, was read from the RTL.
+
+The waiver of row 2 had held that the log writer's queue never fills. A host
+that writes ``LOG_BASE`` every third clock restarts the writer before it
+finishes an entry, so the queue fills after four ends. With seven ends the
+block loses one (``seven_ends_under_log_restarts``, listed in
+``dv/known_failures.txt``).
