@@ -5,6 +5,7 @@ from collections import Counter
 from dataclasses import dataclass, field
 
 import cocotb
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
@@ -115,16 +116,25 @@ class DecoderBench:
     async def drive(self, line, tail_clocks=400):
         """Drives every pin and blank change of a line, then waits out a tail."""
         dut = self.dut
+        pins = (dut.rx_p, dut.rx_n)
+        driven = [None, None]
+        now = round(get_sim_time(unit="ps"))
         for time_ps, kind, value in line.events():
-            now = round(get_sim_time(unit="ps"))
             if time_ps < now:
                 raise ValueError("pin change scheduled in the past")
             if time_ps > now:
                 await Timer(time_ps - now, unit="ps")
-            if kind == "pins":
-                dut.rx_p.value, dut.rx_n.value = value
-            else:
+                now = time_ps
+            if kind == "blank":
                 dut.blank.value = value
+                continue
+
+            # pin changes lie clear of the clock edges, so they are written at
+            # once rather than in the read-write phase
+            for pin, level in enumerate(value):
+                if driven[pin] != level:
+                    pins[pin].value = Immediate(level)
+                    driven[pin] = level
         if tail_clocks:
             await Timer(tail_clocks * CLOCK_PS, unit="ps")
 

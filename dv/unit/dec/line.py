@@ -1,5 +1,6 @@
 """Manchester II line model: words to pin transitions in picoseconds."""
 
+import copy
 from dataclasses import dataclass, field
 
 CLOCK_PS = 15625
@@ -115,6 +116,12 @@ class Line:
             level = LOW if level == HIGH else HIGH
         if end_idle:
             self._set(self.now, IDLE)
+
+    def copy(self):
+        twin = copy.copy(self)
+        twin.transitions = [list(change) for change in self.transitions]
+        twin.blank_windows = list(self.blank_windows)
+        return twin
 
     def blank(self, start_ps, end_ps):
         self.blank_windows.append((start_ps, end_ps))

@@ -1,6 +1,5 @@
 """Zero-crossing displacement patterns for the decoder's jitter tests."""
 
-import copy
 import dataclasses
 from types import SimpleNamespace
 
@@ -66,8 +65,8 @@ def displaced(line, rng, pattern, jitter_ps, widths=None):
     idle stretch of that many clocks, and the expected copy has the crossing
     at its middle. The stretch's far end then lies at the pattern's
     displacement, so both ends stay within the peak."""
-    expected = copy.deepcopy(line)
-    driven = copy.deepcopy(line)
+    expected = line.copy()
+    driven = line.copy()
     driven.transitions = []
     signs = None if pattern == "uniform" else crossing_factors(pattern.removesuffix("_all"), rng)
     levels = (HIGH, LOW)
@@ -96,8 +95,14 @@ def reported(bench, expected, tolerance):
     """The expected words and activities with each S replaced by the tag the
     decoder reported for it, where that tag lies within the tolerance of S,
     so that the bench's exact checks of syncs, ends and holds apply."""
+    first_seen = {}
+    for number, sync in enumerate(bench.syncs):
+        first_seen.setdefault(sync["tag"], number)
+
     def tag_near(tag):
-        return next((sync["tag"] for sync in bench.syncs if abs(sync["tag"] - tag) <= tolerance), tag)
+        found = [(first_seen[near], near) for near in range(tag - tolerance, tag + tolerance + 1)
+                 if near in first_seen]
+        return min(found)[1] if found else tag
 
     return SimpleNamespace(
         words=[dataclasses.replace(word, tag=tag_near(word.tag)) for word in expected.words],
