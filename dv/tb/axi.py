@@ -2,6 +2,7 @@ import random
 
 from cocotb.triggers import Lock, ReadOnly, RisingEdge
 
+from bus import rising_edges
 from regs import REGS
 
 OKAY = 0
@@ -55,8 +56,7 @@ class AxiLite:
             self.port[name].value = 0
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.clk)
+        await rising_edges(self.clk, count)
 
     async def _handshake(self, valid, ready, what):
         for _ in range(self.timeout):

@@ -6,7 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
-from bus import PERIOD_PS, LineMonitor, TimeBase, glitch, noise_burst, now_ps
+from bus import PERIOD_PS, LineMonitor, TimeBase, glitch, noise_burst, now_ps, rising_edges
 from regs import REGS
 from rt import RtSet
 
@@ -91,8 +91,7 @@ class Bench:
         self.rts.clear()
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        await rising_edges(self.dut.clk, count)
 
     async def sleep(self, clocks):
         await Timer(clocks * PERIOD_PS, "step")

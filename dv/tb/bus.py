@@ -28,6 +28,19 @@ def now_ps():
     return int(get_sim_time("step"))
 
 
+async def rising_edges(clk, count):
+    """Returns at the count-th rising edge of clk. A timer covers the edges in
+    between, which the clock's fixed period allows, and ends half a period
+    before the last one."""
+    if count <= 0:
+        return
+    await RisingEdge(clk)
+    if count > 2:
+        await Timer((count - 2) * PERIOD_PS + PERIOD_PS // 2, "step")
+    if count > 1:
+        await RisingEdge(clk)
+
+
 class TimeBase:
     """Maps simulation time to chip time, one posedge taken as reference."""
 

@@ -5,7 +5,7 @@ from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import RisingEdge, Timer
 
 from axi import OKAY, AxiLite, Backpressure
-from bus import PERIOD_PS, LineMonitor, TimeBase
+from bus import PERIOD_PS, LineMonitor, TimeBase, rising_edges
 from rt_buffers import Config
 from rt_bus import BusController, PinMonitor, Source, TransmittingRt
 from rt_model import COMMAND_SYNC, OUTCOME_NAMES, Call, Cmd, RtModel, RxWord, unpack_entry
@@ -137,8 +137,7 @@ class RtBench:
         self.dut.rt_addr_par.value = strap_parity(address) if parity is None else parity
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        await rising_edges(self.dut.clk, count)
 
     async def sleep(self, clocks):
         await Timer(clocks * PERIOD_PS, "step")
