@@ -2,7 +2,7 @@ import random
 
 from cocotb.triggers import Lock, ReadOnly, RisingEdge
 
-from bus import rising_edges
+from bus import resolvable, rising_edges
 from regs import REGS
 
 OKAY = 0
@@ -31,7 +31,7 @@ class Backpressure:
 
 def value(signal):
     sample = signal.value
-    if not sample.is_resolvable:
+    if not resolvable(sample):
         raise AxiError(f"{signal._name} is {sample}")
     return int(sample)
 
@@ -137,7 +137,7 @@ class AxiLite:
                 raise AxiError(f"read 0x{address:04x}: no data")
             p["rready"].value = 0
         self._check(f"read 0x{address:04x}", response, expect)
-        if not data.is_resolvable:
+        if not resolvable(data):
             raise AxiError(f"read 0x{address:04x} returned {data}")
         return int(data)
 

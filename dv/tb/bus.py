@@ -28,6 +28,15 @@ def now_ps():
     return int(get_sim_time("step"))
 
 
+RESOLVED = frozenset("01LH")
+
+
+def resolvable(sample):
+    """is_resolvable of a sampled value, read from its text, which cocotb
+    keeps, rather than bit by bit."""
+    return RESOLVED.issuperset(str(sample))
+
+
 async def rising_edges(clk, count):
     """Returns at the count-th rising edge of clk. A timer covers the edges in
     between, which the clock's fixed period allows, and ends half a period
@@ -226,7 +235,7 @@ class LineMonitor:
 
     def sample(self):
         raw = self.signal.value
-        if not raw.is_resolvable:
+        if not resolvable(raw):
             return IDLE
         bits = int(raw)
         if self.pins:
