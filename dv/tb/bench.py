@@ -14,13 +14,14 @@ clock_task = None
 
 
 def start_clock():
-    """On Verilator the testbench top takes clk as an input, so cocotb drives
-    it, once per test for however many benches share the top. The clock is
-    written at once while writes of the bench wait for the read-write phase
+    """A Verilator build without timing support takes clk as an input of the
+    testbench top, which then holds ClockFromBench, so cocotb drives it, once
+    per test for however many benches share the top. The clock is written at
+    once while writes of the bench wait for the read-write phase
     (COCOTB_TRUST_INERTIAL_WRITES=0), so that a write made on a clock edge is
     first seen at the next edge, as on the event-driven simulator."""
     global clock_task
-    if "verilator" not in cocotb.SIM_NAME.lower():
+    if not hasattr(cocotb.top, "ClockFromBench"):
         return
     if os.environ.get("COCOTB_TRUST_INERTIAL_WRITES") != "0":
         raise RuntimeError("Verilator runs of this bench need COCOTB_TRUST_INERTIAL_WRITES=0")

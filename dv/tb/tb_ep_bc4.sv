@@ -1,18 +1,27 @@
 `timescale 1ns / 1ps
 
+// clk is an input driven by cocotb in a Verilator build without timing support
+`ifdef VERILATOR
+`ifndef VERILATOR_TIMING
+`define EP_TB_CLOCK_INPUT
+`endif
+`endif
+
 module tb_ep_bc4
   import ep_common_pkg::*;
 #(
     parameter int unsigned XcvrDelayPs = 50_000
 ) (
-`ifdef VERILATOR
+`ifdef EP_TB_CLOCK_INPUT
     input logic clk
 `endif
 );
 
   logic rst_n;
 
-`ifdef VERILATOR
+`ifdef EP_TB_CLOCK_INPUT
+  localparam bit ClockFromBench = 1'b1;
+
   initial rst_n = 1'b0;
 `else
   // clock, the two halves sum to 15.625 ns at 1 ps precision
