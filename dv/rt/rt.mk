@@ -11,3 +11,4 @@ include dv/rt/closure.mk
 include dv/rt/mutants.mk
 include dv/rt/coverage.mk
 include syn/rt_signoff.mk dv/rt/gate.mk
+include dv/rt/random.mk
