@@ -602,7 +602,9 @@ class RtModel:
         elif cmd.is_mode and cmd.field >= 16 and msg.legal:
             if cmd.transmit:
                 end.second = msg.mode_data if msg.reply is not None and msg.reply.cut is None else 0
-                if msg.reply is None:
+                # the specification does not say whether a reply cut before its data word's
+                # parity still logs the data word, so either value is taken
+                if msg.reply is None or msg.reply.cut is not None:
                     end.loose += ("second",)
             elif msg.received:
                 end.second = msg.received[0]
