@@ -2,7 +2,7 @@
 # a soak of many seeds outside it (make rt-soak SOAK_SEEDS=N SOAK_JOBS=2)
 
 RT_RANDOM_SEEDS := 11 23 37
-RT_RANDOM_ROUNDS ?= 12
+RT_RANDOM_ROUNDS ?= 20
 RT_RANDOM_TARGETS := $(foreach seed,$(RT_RANDOM_SEEDS),test-rt-random-$(seed))
 
 RT_TEST_TARGETS += $(RT_RANDOM_TARGETS)

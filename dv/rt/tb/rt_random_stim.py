@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
 from rt_buffers import CIRCULAR, PING_PONG, RESERVED, SINGLE, Config
-from rt_bus import LineWord, cmd, data
+from rt_bus import cmd, data
 from rt_model import BROADCAST, BUSY_BIT, DELIVERY, ME, MID_SYNC, SYNC_TO_PARITY, WORD, Cmd
 
 # supersede and host timing keeps this far from any instant at which the
@@ -48,12 +48,9 @@ class Item:
     reply_end: int = None
     p: int = None
     peer: tuple = None
-    noise: list = field(default_factory=list)
     supersede: object = None
-    disable_at: int = None
     deliveries: list = field(default_factory=list)
     clean: bool = True
-    rx_subaddresses: set = field(default_factory=set)
 
 
 class Planner:

@@ -12,6 +12,7 @@ from rt_regs import REGS, TABLE_BYTE, desc_byte, ram
 
 ROUNDS = int(os.environ.get("RT_RANDOM_ROUNDS", "8"))
 ROUND_ITEMS = (2, 7)
+TRACE = bool(os.environ.get("RT_RANDOM_TRACE"))
 
 
 class Settings:
@@ -46,7 +47,7 @@ class RandomRun:
         self.outcomes = Counter()
         self.kinds = Counter()
         self.rounds = Counter()
-        self.dirty = set()
+        self.disabled = False
 
     # bring-up
 
@@ -100,8 +101,18 @@ class RandomRun:
     async def host_write(self, offset, value, action, strb=0xF):
         bench = self.bench
         await bench.axi.write(offset, value, strb=strb)
-        bench.events.append(Call(bench.axi.last_write_time, action))
-        return bench.axi.last_write_time
+        answered = bench.axi.last_write_time
+        bench.events.append(Call(answered, action))
+        return answered
+
+    async def clear_enable(self):
+        """ENABLE cleared; the model ends a message in progress at the response."""
+        bench = self.bench
+        value = self.settings.ctrl(False)
+        await bench.axi.write(REGS.RegCtrl, value)
+        answered = bench.axi.last_write_time
+        bench.events.append(Call(answered, lambda: bench.model.set_ctrl(value, time=answered)))
+        return answered
 
     async def ram_write(self, byte, value, strb=0xF):
         model = self.bench.model
@@ -117,7 +128,9 @@ class RandomRun:
         actions = []
         for _ in range(rng.randrange(1, 3)):
             kind = rng.choices(("lock", "descriptor", "swap", "table", "status", "counters", "irq", "ctrl",
-                                "reads"), (14, 12, 8, 10, 12, 3, 4, 4, 8))[0]
+                                "off", "reads"), (14, 12, 8, 10, 12, 3, 4, 4, 3, 8))[0]
+            if kind == "off" and self.disabled:
+                continue
             self.kinds["host." + kind] += 1
             if kind == "lock":
                 mask = sum(1 << sa for sa in SUBADDRESSES if rng.random() < 0.4)
@@ -168,6 +181,10 @@ class RandomRun:
                 value = self.settings.ctrl()
                 actions.append(lambda value=value: self.host_write(
                     REGS.RegCtrl, value, lambda: model.set_ctrl(value, bench.straps)))
+            elif kind == "off":
+                # the next message is sent while ENABLE is clear, and the gap after it sets it again
+                self.disabled = True
+                actions.append(self.clear_enable)
             else:
                 transmit, subaddress = rng.randrange(2), rng.choice(SUBADDRESSES)
 
@@ -197,12 +214,18 @@ class RandomRun:
         await bench.sleep(max(0, time - bench.now()))
         for action in actions:
             await action()
+        self.trace(f"host actions from {time} done at {bench.now()}")
         bench.checker.expect(bench.now() < limit, f"host actions at {time} ran past {limit}, into the next message")
 
     # one round of traffic
 
     def schedule(self, item):
         bench = self.bench
+        if TRACE:
+            words = " ".join(f"{'c' if w.sync else 'd'}{w.data:04x}" + ("!" if not w.valid else "")
+                             + (f"+{w.gap}" if w.gap else "") for w in item.words)
+            bench.dut._log.info(f"trace {item.kind} bus {item.bus} s {item.s} p {item.p} reply {item.reply_start}"
+                                f" to {item.reply_end} end {item.end}: {words} peer {item.peer}")
         bench.send(bench.bc.send(item.bus, item.words, item.s))
         if item.peer is not None:
             delay, values, options = item.peer
@@ -210,8 +233,8 @@ class RandomRun:
             bench.send(bench.peer.answer(item.bus, p2 + delay, self.peer, values, **options))
         for kind in item.kind.split("."):
             self.kinds[kind] += 1
-        for activity in item.noise:
-            bench.send([activity])
+        if any(Cmd(word.data).is_mode and word.data & 31 == 4 for word in item.words if word.sync):
+            self.planner.shutdown_possible = True
 
     async def round(self, flavour):
         bench = self.bench
@@ -224,8 +247,6 @@ class RandomRun:
         disable = []
         for _ in range(rng.randrange(*ROUND_ITEMS)):
             item = planner.message(s, rng.randrange(2))
-            if Cmd(item.words[0].data).is_mode and item.words[0].data & 31 == 4:
-                planner.shutdown_possible = True
             self.schedule(item)
             roll = rng.random()
             if item.clean and roll < 0.3:
@@ -237,15 +258,20 @@ class RandomRun:
                 bench.send(planner.noise(item, bench.junk))
                 self.kinds["noise"] += 1
             elif (roll < 0.56 and flavour == "host" and item.kind in ("receive", "transmit")
-                  and not Cmd(item.words[0].data).broadcast):
+                  and not Cmd(item.words[0].data).broadcast and not self.disabled):
                 disable.append(self.disable_at(item))
+                tasks.append(disable[-1])
+            elif roll < 0.7 and flavour == "host" and item.kind == "receive":
+                tasks.append(cocotb.start_soon(self.lock_in_message(item)))
             gap = rng.randrange(300, 2500) if rng.random() < 0.9 else rng.randrange(2500, 12000)
-            if flavour == "host" and (rng.random() < 0.5 or disable):
+            if flavour == "host" and (rng.random() < 0.5 or disable or self.disabled):
                 gap = max(gap, HOST_WINDOW)
-                actions = self.gap_actions()
-                if disable:
+                again = disable or self.disabled
+                actions = [] if disable else self.gap_actions()
+                if again:
                     actions.append(self.enable_again)
                     disable = []
+                    self.disabled = False
                 gap = max(gap, HOST_WINDOW * (1 + len(actions)))
                 tasks.append(cocotb.start_soon(self.run_actions(item.end + 100, actions, item.end + gap - 50)))
             s = item.end + gap
@@ -261,10 +287,16 @@ class RandomRun:
             await self.after_reset(s)
             return
         ends = await bench.check_round(consume_log=self.settings.log_size == LOG_SIZE)
+        for end in ends:
+            self.trace(f"end {end.describe()} at {end.time}")
         self.messages += len(ends)
         for end in ends:
             self.outcomes[OUTCOME_NAMES[end.outcome]] += 1
         await self.check_buffers(receive_only=True)
+
+    def trace(self, text):
+        if TRACE:
+            self.bench.dut._log.info("trace " + text)
 
     def disable_at(self, item):
         """ENABLE cleared after the last received word and away from the
@@ -275,15 +307,31 @@ class RandomRun:
         low, high = rng.choice([w for w in windows if w[1] > w[0]])
         when = rng.randrange(low, high)
         bench = self.bench
-        value = self.settings.ctrl(False)
 
         async def clear():
             await bench.sleep(max(0, when - bench.now()))
-            await self.host_write(REGS.RegCtrl, value,
-                                  lambda: bench.model.set_ctrl(value, time=bench.axi.last_write_time))
+            await self.clear_enable()
         self.kinds["disable.mid_message"] += 1
-        cocotb.start_soon(clear())
-        return when
+        self.trace(f"ENABLE cleared at {when}")
+        return cocotb.start_soon(clear())
+
+    async def lock_in_message(self, item):
+        """A LOCK write while a receive message is in progress, after the
+        first 128 clocks in which an unlock may flip at once, and away from
+        the end."""
+        rng = self.rng
+        bench = self.bench
+        model = bench.model
+        low = item.s + 1184 + 128 + 60
+        high = item.reply_end - 200
+        if high <= low:
+            return
+        when = rng.randrange(low, high)
+        mask = sum(1 << sa for sa in SUBADDRESSES if rng.random() < 0.5)
+        self.kinds["host.lock_in_message"] += 1
+        await bench.sleep(max(0, when - bench.now()))
+        answered = await self.host_write(REGS.RegLock, mask, lambda: model.buffers.set_locks(mask))
+        self.trace(f"LOCK 0x{mask:08x} answered at {answered}")
 
     async def enable_again(self):
         bench = self.bench
