@@ -293,6 +293,7 @@ class RtModel:
 
     def clear_counters(self):
         self.counters = [0, 0, 0, 0]
+        self.log_overflow = 0
 
     def table_bit(self, index):
         byte = TABLE_BYTE + index // 8
