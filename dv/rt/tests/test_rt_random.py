@@ -420,13 +420,14 @@ async def random_rounds(dut, rounds):
         await run.round(flavour)
         await run.retune()
     await run.check_buffers()
-    dut._log.info(f"RESULT random: seed {os.environ.get('COCOTB_RANDOM_SEED')}, {run.messages} messages in {rounds} rounds "
+    seed = os.environ.get("COCOTB_RANDOM_SEED")
+    dut._log.info(f"RESULT random: seed {seed}, {run.messages} messages in {rounds} rounds "
                   f"({', '.join(f'{k} {v}' for k, v in sorted(run.rounds.items()))}), "
                   f"{len(bench.checker.failures)} mismatches")
     dut._log.info("outcomes: " + ", ".join(f"{k} {v}" for k, v in sorted(run.outcomes.items())))
     dut._log.info("stimulus: " + ", ".join(f"{k} {v}" for k, v in sorted(run.kinds.items())))
     with open("random_messages.txt", "w") as handle:
-        handle.write(f"{bench.seed} {run.messages} {len(bench.checker.failures)}\n")
+        handle.write(f"{seed} {run.messages} {len(bench.checker.failures)}\n")
     bench.finish()
 
 
