@@ -319,12 +319,13 @@ class Planner:
         first = Cmd(item.words[0].data)
         plain = (item.kind in ("transmit", "receive", "mode") and not first.broadcast and first.rt == self.address
                  and not self.shutdown_possible)
+        # a steady level, so that no leading glitch shorter than the filter moves the onset
         if roll < 0.4 and plain:
-            before = rng.randrange(5, 26)
-            clocks = rng.randrange(30, 120)
-            return junk.noise(item.bus, item.reply_start - before, clocks)
-        if roll < 0.6 and plain and item.reply_start - 200 > item.p + 60:
-            start = rng.randrange(item.p + 40, item.reply_start - 200)
+            return junk.glitch(item.bus, item.reply_start - rng.randrange(20, 29), rng.randrange(30, 70))
+        # kept 100 clocks clear of the command or last data word, which activity right
+        # after its parity can spoil (a case of its own in the found tests)
+        if roll < 0.6 and plain and item.reply_start - 200 > item.p + 110:
+            start = rng.randrange(item.p + 100, item.reply_start - 200)
             return junk.noise(item.bus, start, rng.randrange(10, 60))
         start = rng.randrange(item.s, item.end - 600)
         return junk.noise(1 - item.bus, start, rng.randrange(20, 400))

@@ -132,6 +132,7 @@ class RandomRun:
             if kind == "off" and self.disabled:
                 continue
             self.kinds["host." + kind] += 1
+            self.trace(f"host action {kind}")
             if kind == "lock":
                 mask = sum(1 << sa for sa in SUBADDRESSES if rng.random() < 0.4)
                 actions.append(lambda mask=mask: self.host_write(REGS.RegLock, mask,
@@ -255,7 +256,8 @@ class RandomRun:
                     self.schedule(superseding)
                     self.kinds["supersede.other_bus"] += 1
             elif roll < 0.5:
-                bench.send(planner.noise(item, bench.junk))
+                activity = bench.send(planner.noise(item, bench.junk))
+                self.trace(f"noise {activity}")
                 self.kinds["noise"] += 1
             elif (roll < 0.56 and flavour == "host" and item.kind in ("receive", "transmit")
                   and not Cmd(item.words[0].data).broadcast and not self.disabled):
