@@ -357,12 +357,136 @@ Each measurement is printed by its test as one line that starts with
 The delivery cycle of the superseding word is read at ``word_valid_o`` of
 the block's decoder through the hierarchy, for that measurement only.
 
+Random regression
+-----------------
+
+``test_rt_random.random_traffic`` runs rounds of constrained-random traffic
+against the same model and with the same comparison as the directed tests.
+A round holds 2 to 6 messages, each on a bus drawn at random, and the next
+message starts 300 to 2,500 clocks (one in ten up to 12,000) after the
+latest end that the test computes for the previous one from the legality
+table, busy, ``RESP_DELAY`` and ``RTRT_TIMEOUT`` it has set. After every
+round the receive buffers of all subaddresses in use are read back and
+compared word by word, and at the end of the run every transmit buffer too.
+The terminal's address, the transmitting RT's and a third RT's are drawn per
+seed, and subaddresses 1 to 10 get random descriptors in every mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Stimulus
+     - Drawn forms
+   * - messages
+     - receive and transmit at word counts 1 to 32, broadcast receive and
+       the forbidden broadcast transmit, all 32 mode codes with either T/R
+       on subaddress 0 or 31, own and broadcast, commands whose table bit
+       is set, RT-RT with this RT as receiver (own and broadcast) and as
+       sender (after a receive to another RT or to 31), and commands to
+       another RT with data words
+   * - bus faults
+     - parity and Manchester errors in the command or a data word, a short
+       bit count in the last word, one word too few or one or two too many,
+       a gap of 64 to 600 clocks before a data word, a command sync in
+       place of a data word, a command for this RT in place of a data word
+       or right after the last one
+   * - transmitting RT
+     - silent, wrongly addressed, of data sync, bad parity, busy or message
+       error set, a bad or gapped data word, one word short or long, and
+       status at ``Q``, at ``Q + 1`` or 200 to 2,000 clocks after ``Q``
+   * - superseding commands
+     - a message for this RT on the other bus at a random point of a
+       message without faults, a third of them 70 to 200 clocks into the
+       reply
+   * - noise
+     - a steady level of 30 to 70 clocks from 20 to 28 clocks before the
+       reply start (late reply), a burst that starts at least 100 clocks
+       after ``P`` and ends at least 140 clocks before the reply start
+       (reply on time), or a burst on the other, idle bus
+   * - host between messages
+     - ``LOCK``, descriptor rewrites, new data in both buffers of a
+       ping-pong transmit subaddress and its swap toggle, table bits,
+       ``STATUS_BITS`` (busy, service request, subsystem and terminal flag),
+       ``CTRL`` with the broadcast and dynamic bus control bits, ``ENABLE``
+       cleared for one message, counter and interrupt clears, and reads
+   * - host within messages
+     - ``LOCK`` during a receive, ``ENABLE`` cleared while waiting to reply
+       or during the reply, and back-to-back register and RAM reads through
+       a whole round
+   * - between rounds
+     - ``RESP_DELAY`` from 320 to 768, ``RTRT_TIMEOUT`` from 256 to 4,000,
+       ``VECTOR``, ``BIT_WORD``, ``IRQ_MASK``, and a 16-entry log that is
+       not read for some rounds so that it overflows
+   * - reset
+     - ``rst_ni`` for 3 to 30 clocks at a random point of one round in
+       twelve, and an ``ID`` read in the first cycle after it
+
+Where the specification leaves the order of two events free, or where the
+model's event order rests on the decoder's hand-over time, which is not a
+figure of the specification, the stimulus keeps out of the window instead
+of accepting both outcomes. A superseding command is handed over at least
+110 clocks before and 180 clocks after every word hand-over of the message
+(taken both at ``S + 1200`` and 64 clocks earlier), ``P``, the reply start
+and the reply end. Host writes between messages answer after the latest end
+and before the next command. A ``LOCK`` write during a receive answers
+after the first 128 clocks of the message and at least 200 clocks before
+its end. ``ENABLE`` is cleared at least 150 clocks away from ``P``, the
+reply start and the reply end.
+
+In a round with a reset, the transmissions, ends and log entries before
+the reset are not compared. The test waits until the round's words have
+left the lines, compares the registers, log index and state rows with a
+restarted model, writes new data to every buffer and sets its registers
+again. Fail-safe trips and jitter are not part of the random traffic.
+
+The test logs one ``RESULT random`` line with the messages run and the
+mismatches, the outcomes reached, and a count of each stimulus kind next to
+the model's cover points.
+
+Each case that the random regression finds is kept as a directed test in
+``test_rt_found``, which ``make test-rt-found`` runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 35 20
+
+   * - Case
+     - Test
+     - State
+   * - a broadcast receive superseded by a mode code on the other bus,
+       whose reply the contiguous transmit command for this RT cuts in
+       turn; the design's end and open-message assertions fail after the
+       transmit ends, while every compared result matches the model
+     - ``test_rt_found.broadcast_receive_superseded_before_its_transmit_command``
+     - open, known failure
+   * - line activity that forms no sync, from 8 clocks after the parity of
+       a transmit command for 34 clocks; the command is dropped with no
+       reply, log entry or count, where the model holds and then sends the
+       reply on time
+     - ``test_rt_found.activity_just_after_a_transmit_command``
+     - open, known failure
+
+``make test-rt-found`` is not part of CI while a case in it trips a design
+assertion, because the simulator then ends in error and the known-failures
+list cannot waive that.
+
+A transmit mode code whose reply is cut before its data word's parity may
+log that data word or 0 in ``second``, because the specification does not
+say which, and the model accepts both.
+
 Running
 -------
 
 ``make test-rt-<module>`` runs one module in ``build/rt_tb/<module>``, and
 ``make test`` runs them all in parallel with the bus controller's. ``SEED``
 sets the random start state and the tests' random choices.
+``make test-rt-random`` runs the random regression for the fixed seeds
+11, 23 and 37 with 20 rounds each, as CI does, in
+``build/rt_tb/random_<seed>``. ``make rt-soak`` runs it outside CI for
+``SOAK_SEEDS`` seeds from ``SOAK_FIRST`` (default 20 from 1000) with
+``SOAK_ROUNDS`` rounds (default 30), ``SOAK_JOBS`` at a time (default 2),
+in ``build/rt_soak/<seed>``. It prints the seeds, messages and mismatches
+and fails on any failed or missing seed.
 ``make -j8 rt-illegal-sweep`` runs the sweep of all table bits in eight
 shares of 512, in ``build/rt_tb/illegal_sweep_<share>``. It is not part of
 CI.
