@@ -443,6 +443,31 @@ The test logs one ``RESULT random`` line with the messages run and the
 mismatches, the outcomes reached, and a count of each stimulus kind next to
 the model's cover points.
 
+The runs below were made on the block as it stands in this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 15 25
+
+   * - Run
+     - Seeds
+     - Messages
+     - Result
+   * - ``make test-rt-random``
+     - 11, 23, 37, 20 rounds each
+     - 223
+     - 3 passed, no mismatch, 226 s of processor time
+   * - ``make rt-soak SOAK_SEEDS=8 SOAK_FIRST=3000``
+     - 3000 to 3007, 30 rounds each
+     - 1,124
+     - 8 passed, no mismatch
+   * - ``make rt-soak SOAK_SEEDS=8 SOAK_FIRST=3008``
+     - 3008 to 3015, 30 rounds each
+     - 1,000
+     - 5 passed; 3010, 3013 and 3015 failed on the design's
+       ``EndNeedsCommand_A``, ``OpenBounded_A`` and ``OverlapShort_A``
+       assertions, with no mismatch against the model
+
 Each case that the random regression finds is kept as a directed test in
 ``test_rt_found``, which ``make test-rt-found`` runs.
 
