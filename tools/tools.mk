@@ -89,3 +89,15 @@ include tools/rt.mk
 
 # where the equivalence reference command writes the reference and its findings, in folder $(1)
 EQUIV_REF_OUT = -o $(1)/ref.v --findings $(1)/findings.txt
+
+# the five worst paths of the synthesized remote terminal and of each of its
+# own units (start, end, slack), read from the netlist of make synth-rt
+RT_PATHS_CMD = PDK_ROOT=$(PDK_ROOT) gatesyn tools/rt-paths.tcl $(RT_SYNTH_DIR)/ep_rt.v syn/ep_rt.sdc
+
+.PHONY: synth-rt-paths
+
+synth-rt-paths:
+	@test -f $(RT_SYNTH_DIR)/ep_rt.v || { echo "no netlist: run make synth-rt first"; exit 1; }
+	@$(RT_PATHS_CMD) > $(RT_SYNTH_DIR)/paths.txt 2>&1 || { cat $(RT_SYNTH_DIR)/paths.txt; exit 1; }
+	@test $$(grep -c '^Endpoint' $(RT_SYNTH_DIR)/paths.txt) -eq 25 || { cat $(RT_SYNTH_DIR)/paths.txt; echo "path report incomplete"; exit 1; }
+	@grep -e '^worst' -e '^Endpoint' $(RT_SYNTH_DIR)/paths.txt
