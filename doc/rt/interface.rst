@@ -523,6 +523,13 @@ written or read, including the words a failed receive left behind. A
 transmitted word counts once its parity bit is on the pins. A mode code has
 no buffer words.
 
+For a legal transmit mode code with data, ``second`` is the data word taken
+when the command was validated, whether or not it reached the pins, so it is
+logged also when the reply is cut by a superseding command, never started or
+withheld on a shut-down bus. It is 0 for an illegal one. For a receive mode
+code with data, ``second`` is the data word received without error, and 0
+when none was.
+
 Counters and interrupts
 -----------------------
 
