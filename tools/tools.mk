@@ -94,10 +94,25 @@ EQUIV_REF_OUT = -o $(1)/ref.v --findings $(1)/findings.txt
 # own units (start, end, slack), read from the netlist of make synth-rt
 RT_PATHS_CMD = PDK_ROOT=$(PDK_ROOT) gatesyn tools/rt-paths.tcl $(RT_SYNTH_DIR)/ep_rt.v syn/ep_rt.sdc
 
-.PHONY: synth-rt-paths
+# the same synthesis built for a period 1.5 ns shorter (--period is in ps),
+# its paths timed at the real clock, to show which paths can keep that margin
+RT_MARGIN_DIR := build/rt-host/synth-margin
+RT_MARGIN_PERIOD_PS := 14125
+RT_MARGIN_SYNTH_CMD = $(subst $(RT_SYNTH_DIR),$(RT_MARGIN_DIR),$(RT_SYNTH_CMD)) --period $(RT_MARGIN_PERIOD_PS)
+RT_MARGIN_PATHS_CMD = $(subst $(RT_SYNTH_DIR),$(RT_MARGIN_DIR),$(RT_PATHS_CMD))
+
+.PHONY: synth-rt-paths synth-rt-margin
 
 synth-rt-paths:
 	@test -f $(RT_SYNTH_DIR)/ep_rt.v || { echo "no netlist: run make synth-rt first"; exit 1; }
 	@$(RT_PATHS_CMD) > $(RT_SYNTH_DIR)/paths.txt 2>&1 || { cat $(RT_SYNTH_DIR)/paths.txt; exit 1; }
 	@test $$(grep -c '^Endpoint' $(RT_SYNTH_DIR)/paths.txt) -eq 25 || { cat $(RT_SYNTH_DIR)/paths.txt; echo "path report incomplete"; exit 1; }
 	@grep -e '^worst' -e '^Endpoint' $(RT_SYNTH_DIR)/paths.txt
+
+synth-rt-margin:
+	mkdir -p $(RT_MARGIN_DIR)
+	$(RT_MARGIN_SYNTH_CMD) > $(RT_MARGIN_DIR)/synth.log 2>&1 || { tail -20 $(RT_MARGIN_DIR)/synth.log; exit 1; }
+	@grep -e '$(SYNTH_SUMMARY_PATTERN)' $(RT_MARGIN_DIR)/synth.log || { echo "no synthesis summary"; exit 1; }
+	@$(RT_MARGIN_PATHS_CMD) > $(RT_MARGIN_DIR)/paths.txt 2>&1 || { cat $(RT_MARGIN_DIR)/paths.txt; exit 1; }
+	@test $$(grep -c '^Endpoint' $(RT_MARGIN_DIR)/paths.txt) -eq 25 || { cat $(RT_MARGIN_DIR)/paths.txt; echo "path report incomplete"; exit 1; }
+	@grep -e '^worst' -e '^Endpoint' $(RT_MARGIN_DIR)/paths.txt
