@@ -189,13 +189,14 @@ The timer is armed with a base taken from a decoder tag and an offset, and
 fires in the cycle whose chip time is ``base + offset``. A target already
 passed fires at once. Only the low 17 bits of the times are used.
 
-The sums are kept off the arming decision. Every cycle the engine offers three
-counts ``base + offset - time - 2``, one for a validated command, one for the
-RT-RT decision and one chosen by the phase alone, and the timer registers all
-three. The arming cycle only names one of them. In the next cycle the timer
-fires if that count shows a target already reached, and otherwise loads it
-into its down counter. The counter then fires on the same clock as if it had
-been loaded with ``base + offset - time - 1`` in the arming cycle.
+The sum is kept off the arming decision. The timer registers the base, the
+offset and the chip time in every cycle, so the decoder word and the phase
+decisions reach only those registers and the arming pulse. In the cycle after
+arming it forms ``base + offset - time - 2`` from the registers, with the
+time of the arming cycle. It fires in that cycle if this count shows a target
+already reached, and otherwise loads the count into its down counter. The
+timer therefore fires on the same clock as a counter loaded with
+``base + offset - time - 1`` in the arming cycle.
 
 For a reply the base is the tag of the last word the RT received and the
 offset ``1152 + RESP_DELAY - 97``. The status word is offered to the encoder

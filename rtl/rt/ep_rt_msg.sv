@@ -57,11 +57,6 @@ module ep_rt_msg
   localparam int unsigned SinceW = 2;
   localparam logic [TimerW-1:0] ReplyOffset = TimerW'(RtReplyOffset);
   localparam logic [TimerW-1:0] WatchOffset = TimerW'(RtWatchOffset);
-  localparam int unsigned TimerChoices = 3;
-  localparam int unsigned TimerChoiceW = 2;
-  localparam int unsigned TimerCommand = 0;
-  localparam int unsigned TimerDecide = 1;
-  localparam int unsigned TimerPhase = 2;
 
   // started this many cycles after the timer or later, R - P exceeds RESP_DELAY + 1
   localparam logic [SinceW-1:0] LateSince = SinceW'(3);
@@ -171,9 +166,8 @@ module ep_rt_msg
 
   // decisions of this cycle
   logic timer_arm;
-  logic timer_decide;
-  logic [TimerW-1:0] timer_decide_count;
-  logic [TimerW-1:0] timer_phase_count;
+  logic [TimerW-1:0] timer_base;
+  logic [TimerW-1:0] timer_offset;
   logic timer_cancel;
   logic timer_fire;
   logic found;
@@ -195,10 +189,8 @@ module ep_rt_msg
   logic [TimerW-1:0] shadow_clocks;
   rt_msg_phase_e phase_next;
   logic timer_arm_next;
-  logic [TimerChoiceW-1:0] timer_choice_next;
-  logic [TimerChoices-1:0][TimerW-1:0] timer_counts;
-  logic [TimerW-1:0] cmd_watch_count;
-  logic [TimerW-1:0] cmd_reply_count;
+  logic [TimerW-1:0] timer_base_next;
+  logic [TimerW-1:0] timer_offset_next;
 
   // new command
   command_t cmd_field;
@@ -257,14 +249,14 @@ module ep_rt_msg
 
   // reply and decision timer
   ep_rt_msg_timer #(
-      .TimerW (TimerW),
-      .Choices(TimerChoices)
+      .TimerW(TimerW)
   ) u_timer (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .time_i  (time_i),
       .arm_i   (timer_arm_next),
-      .choice_i(timer_choice_next),
-      .count_i (timer_counts),
+      .base_i  (timer_base_next),
+      .offset_i(timer_offset_next),
       .cancel_i(timer_cancel),
       .fire_o  (timer_fire)
   );
@@ -279,55 +271,54 @@ module ep_rt_msg
 
   // phase sequence of the current message
   ep_rt_msg_phase u_phase (
-      .time_i              (time_i),
-      .phase_i             (phase_q),
-      .msg_i               (msg_q),
-      .rx_left_i           (rx_left_q),
-      .rtrt_i              (rtrt_q),
-      .second_word_i       (second_word_q),
-      .second_tag_i        (second_tag_q),
-      .status_sent_i       (status_sent_q),
-      .late_i              (late_q),
-      .shadow_i            (shadow_q),
-      .quiet_i             (quiet_q),
-      .reply_i             (reply_q),
-      .shut_i              (shut_q),
-      .broadcast_i         (msg_q.broadcast),
-      .resp_delay_i        (resp_delay_q),
-      .rtrt_timeout_i      (rtrt_timeout_q),
-      .shadow_clocks_i     (shadow_clocks),
-      .release_i           (release_now),
-      .late_start_i        (since_q == LateSince),
-      .timer_fire_i        (timer_fire),
-      .sync_valid_i        (sync_valid),
-      .sync_tag_i          (dec_sync_tag_i[bus]),
-      .word_valid_i        (word_valid),
-      .word_i              (word),
-      .hold_i              (dec_hold_i[bus]),
-      .receiving_i         (dec_receiving_i[bus]),
-      .second_valid_i      (second_valid_i),
-      .second_i            (second_i),
-      .started_i           (enc_started_i[bus]),
-      .failsafe_i          (enc_failsafe_i[bus]),
-      .end_i               (enc_end_i[bus]),
-      .phase_o             (phase_d),
-      .rx_left_o           (rx_left_d),
-      .rtrt_o              (rtrt_d),
-      .second_word_o       (second_word_d),
-      .second_tag_o        (second_tag_d),
-      .status_sent_o       (status_sent_d),
-      .late_o              (late_d),
-      .shadow_o            (shadow_d),
-      .quiet_o             (quiet_d),
-      .timer_arm_o         (timer_arm),
-      .timer_decide_o      (timer_decide),
-      .timer_decide_count_o(timer_decide_count),
-      .timer_phase_count_o (timer_phase_count),
-      .timer_cancel_o      (timer_cancel),
-      .found_o             (found),
-      .found_outcome_o     (found_outcome),
-      .natural_end_o       (natural_end),
-      .rx_take_o           (rx_take)
+      .time_i         (time_i),
+      .phase_i        (phase_q),
+      .msg_i          (msg_q),
+      .rx_left_i      (rx_left_q),
+      .rtrt_i         (rtrt_q),
+      .second_word_i  (second_word_q),
+      .second_tag_i   (second_tag_q),
+      .status_sent_i  (status_sent_q),
+      .late_i         (late_q),
+      .shadow_i       (shadow_q),
+      .quiet_i        (quiet_q),
+      .reply_i        (reply_q),
+      .shut_i         (shut_q),
+      .broadcast_i    (msg_q.broadcast),
+      .resp_delay_i   (resp_delay_q),
+      .rtrt_timeout_i (rtrt_timeout_q),
+      .shadow_clocks_i(shadow_clocks),
+      .release_i      (release_now),
+      .late_start_i   (since_q == LateSince),
+      .timer_fire_i   (timer_fire),
+      .sync_valid_i   (sync_valid),
+      .sync_tag_i     (dec_sync_tag_i[bus]),
+      .word_valid_i   (word_valid),
+      .word_i         (word),
+      .hold_i         (dec_hold_i[bus]),
+      .receiving_i    (dec_receiving_i[bus]),
+      .second_valid_i (second_valid_i),
+      .second_i       (second_i),
+      .started_i      (enc_started_i[bus]),
+      .failsafe_i     (enc_failsafe_i[bus]),
+      .end_i          (enc_end_i[bus]),
+      .phase_o        (phase_d),
+      .rx_left_o      (rx_left_d),
+      .rtrt_o         (rtrt_d),
+      .second_word_o  (second_word_d),
+      .second_tag_o   (second_tag_d),
+      .status_sent_o  (status_sent_d),
+      .late_o         (late_d),
+      .shadow_o       (shadow_d),
+      .quiet_o        (quiet_d),
+      .timer_arm_o    (timer_arm),
+      .timer_base_o   (timer_base),
+      .timer_offset_o (timer_offset),
+      .timer_cancel_o (timer_cancel),
+      .found_o        (found),
+      .found_outcome_o(found_outcome),
+      .natural_end_o  (natural_end),
+      .rx_take_o      (rx_take)
   );
 
   // a superseding command freezes the message unless it ends in the same cycle
@@ -485,21 +476,11 @@ module ep_rt_msg
   end
 
   // phase and timer of a validated command
-  assign cmd_watch_count = rt_timer_count(cmd_i.tag[TimerW-1:0], WatchOffset, time_i[TimerW-1:0]);
-  assign cmd_reply_count = rt_timer_count(
-      cmd_i.tag[TimerW-1:0], ReplyOffset + TimerW'(cfg_i.resp_delay), time_i[TimerW-1:0]
-  );
-
-  always_comb begin
-    timer_counts[TimerCommand] = (cmd_rx_words != '0) ? cmd_watch_count : cmd_reply_count;
-    timer_counts[TimerDecide]  = timer_decide_count;
-    timer_counts[TimerPhase]   = timer_phase_count;
-  end
-
   always_comb begin
     phase_next = phase_d;
     timer_arm_next = timer_arm;
-    timer_choice_next = timer_decide ? TimerChoiceW'(TimerDecide) : TimerChoiceW'(TimerPhase);
+    timer_base_next = timer_base;
+    timer_offset_next = timer_offset;
     if (emit) begin
       phase_next = MSG_IDLE;
     end
@@ -507,16 +488,18 @@ module ep_rt_msg
       phase_next = MSG_SUPERSEDED;
     end
     if (cmd_valid_i) begin
-      timer_choice_next = TimerChoiceW'(TimerCommand);
+      timer_base_next = cmd_i.tag[TimerW-1:0];
       if (cmd_later || !cfg_i.enable) begin
         phase_next = MSG_SUPERSEDED;
         timer_arm_next = 1'b0;
       end else if (cmd_rx_words != '0) begin
         phase_next = MSG_RECEIVE;
         timer_arm_next = 1'b1;
+        timer_offset_next = WatchOffset;
       end else begin
         phase_next = MSG_REPLY_WAIT;
         timer_arm_next = 1'b1;
+        timer_offset_next = ReplyOffset + TimerW'(cfg_i.resp_delay);
       end
     end
   end

@@ -43,9 +43,8 @@ module ep_rt_msg_phase
     output logic                             shadow_o,
     output logic                             quiet_o,
     output logic                             timer_arm_o,
-    output logic                             timer_decide_o,
-    output logic          [    RtTimerW-1:0] timer_decide_count_o,
-    output logic          [    RtTimerW-1:0] timer_phase_count_o,
+    output logic          [    RtTimerW-1:0] timer_base_o,
+    output logic          [    RtTimerW-1:0] timer_offset_o,
     output logic                             timer_cancel_o,
     output logic                             found_o,
     output rt_outcome_e                      found_outcome_o,
@@ -58,34 +57,11 @@ module ep_rt_msg_phase
   logic second_here;
   logic [RtTimerW-1:0] sync_age;
   status_t their_status;
-  logic [RtTimerW-1:0] now;
-  logic [RtTimerW-1:0] watch_count;
-  logic [RtTimerW-1:0] reply_count;
 
   assign field = command_t'(msg_i.word);
   assign word_bad = word_i.err_manchester || word_i.err_parity || word_i.err_bit_count;
   assign sync_age = sync_tag_i[RtTimerW-1:0] - second_tag_i;
   assign their_status = status_t'(word_i.data);
-
-  // timer counts, chosen by the phase alone; the word decides only whether the
-  // timer is armed and whether the rt-rt decision count is taken instead
-  assign now = time_i[RtTimerW-1:0];
-  assign watch_count = rt_timer_count(word_i.tag[RtTimerW-1:0], RtTimerW'(RtWatchOffset), now);
-  assign reply_count = rt_timer_count(
-      word_i.tag[RtTimerW-1:0], RtTimerW'(RtReplyOffset) + RtTimerW'(resp_delay_i), now
-  );
-  assign timer_decide_count_o = rt_timer_count(
-      second_i.tag[RtTimerW-1:0], RtTimerW'(RtStatusDecideBase) + RtTimerW'(rtrt_timeout_i), now
-  );
-
-  always_comb begin
-    timer_phase_count_o = watch_count;
-    if (phase_i == MSG_REPLY_WAIT) begin
-      timer_phase_count_o = shadow_clocks_i - RtTimerW'(1);
-    end else if ((phase_i == MSG_RECEIVE) && (rx_left_i == word_count_t'(1))) begin
-      timer_phase_count_o = reply_count;
-    end
-  end
 
   // the second command of an rt-rt transfer takes the place of the first data word
   assign second_here = second_valid_i && (second_i.bus == msg_i.bus) && !rtrt_i && !msg_i.mode &&
@@ -103,7 +79,8 @@ module ep_rt_msg_phase
     shadow_o = shadow_i;
     quiet_o = quiet_i;
     timer_arm_o = 1'b0;
-    timer_decide_o = 1'b0;
+    timer_base_o = '0;
+    timer_offset_o = '0;
     timer_cancel_o = 1'b0;
     found_o = 1'b0;
     found_outcome_o = RT_OK;
@@ -122,7 +99,8 @@ module ep_rt_msg_phase
             second_word_o = second_i.word;
             second_tag_o = second_i.tag[RtTimerW-1:0];
             timer_arm_o = 1'b1;
-            timer_decide_o = 1'b1;
+            timer_base_o = second_i.tag[RtTimerW-1:0];
+            timer_offset_o = RtTimerW'(RtStatusDecideBase) + RtTimerW'(rtrt_timeout_i);
           end else if (word_bad || (word_i.sync == SYNC_CMD)) begin
             found_o = 1'b1;
             found_outcome_o = RT_DATA_ERROR;
@@ -130,12 +108,15 @@ module ep_rt_msg_phase
             found_o = 1'b1;
             found_outcome_o = RT_WORD_COUNT;
           end else begin
-            rx_take_o   = 1'b1;
-            rx_left_o   = rx_left_i - word_count_t'(1);
+            rx_take_o = 1'b1;
+            rx_left_o = rx_left_i - word_count_t'(1);
             timer_arm_o = 1'b1;
+            timer_base_o = word_i.tag[RtTimerW-1:0];
             if (rx_left_i == word_count_t'(1)) begin
               phase_o = MSG_REPLY_WAIT;
+              timer_offset_o = RtTimerW'(RtReplyOffset) + RtTimerW'(resp_delay_i);
             end else begin
+              timer_offset_o = RtTimerW'(RtWatchOffset);
               if (!receiving_i) begin
                 found_o = 1'b1;
                 found_outcome_o = RT_WORD_COUNT;
@@ -173,6 +154,8 @@ module ep_rt_msg_phase
           end else begin
             phase_o = MSG_RECEIVE;
             timer_arm_o = 1'b1;
+            timer_base_o = word_i.tag[RtTimerW-1:0];
+            timer_offset_o = RtTimerW'(RtWatchOffset);
           end
         end
       end
@@ -199,6 +182,8 @@ module ep_rt_msg_phase
           if (shut_i) begin
             shadow_o = 1'b1;
             timer_arm_o = 1'b1;
+            timer_base_o = time_i[RtTimerW-1:0] + RtTimerW'(1);
+            timer_offset_o = shadow_clocks_i;
           end else begin
             natural_end_o = 1'b1;
           end

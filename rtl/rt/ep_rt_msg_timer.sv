@@ -1,17 +1,18 @@
 `include "ep_assert.svh"
 
-module ep_rt_msg_timer #(
-    parameter  int unsigned TimerW  = 16,
-    parameter  int unsigned Choices = 1,
-    localparam int unsigned ChoiceW = (Choices > 1) ? $clog2(Choices) : 1
+module ep_rt_msg_timer
+  import ep_common_pkg::*;
+#(
+    parameter int unsigned TimerW = 16
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           arm_i,
-    input  logic [ChoiceW-1:0]             choice_i,
-    input  logic [Choices-1:0][TimerW-1:0] count_i,
-    input  logic                           cancel_i,
-    output logic                           fire_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  chip_time_t              time_i,
+    input  logic                    arm_i,
+    input  logic       [TimerW-1:0] base_i,
+    input  logic       [TimerW-1:0] offset_i,
+    input  logic                    cancel_i,
+    output logic                    fire_o
 );
 
   logic armed_q;
@@ -20,23 +21,23 @@ module ep_rt_msg_timer #(
   logic [TimerW-1:0] count_d;
   logic pending_q;
   logic pending_d;
-  logic [ChoiceW-1:0] choice_q;
-  logic [ChoiceW-1:0] choice_d;
-  logic [Choices-1:0][TimerW-1:0] counts_q;
-  logic [TimerW-1:0] chosen;
+  logic [TimerW-1:0] base_q;
+  logic [TimerW-1:0] offset_q;
+  logic [TimerW-1:0] now_q;
+  logic [TimerW-1:0] remaining;
   logic due;
 
-  // every offered count is registered and the choice is applied a cycle
-  // later, so the sums stay off the arming decision; a count with its top bit
-  // set, or all ones, is a target that has already passed, which fires at once
-  assign chosen = counts_q[choice_q];
-  assign due = chosen[TimerW-1] || (&chosen[TimerW-2:0]);
+  // the arming inputs are registered every cycle and summed a cycle later, so
+  // the sum stays off the arming decision; the count is the clocks from the
+  // cycle after that one to the target, and a target that has already passed
+  // (top bit set, or all ones) fires at once
+  assign remaining = base_q + offset_q - now_q - TimerW'(2);
+  assign due = remaining[TimerW-1] || (&remaining[TimerW-2:0]);
 
   always_comb begin
     armed_d   = armed_q;
     count_d   = count_q;
     pending_d = 1'b0;
-    choice_d  = choice_q;
     if (armed_q) begin
       if (count_q == '0) begin
         armed_d = 1'b0;
@@ -46,7 +47,7 @@ module ep_rt_msg_timer #(
     end
     if (pending_q && !due) begin
       armed_d = 1'b1;
-      count_d = chosen;
+      count_d = remaining;
     end
     if (cancel_i) begin
       armed_d = 1'b0;
@@ -54,7 +55,6 @@ module ep_rt_msg_timer #(
     if (arm_i) begin
       armed_d   = 1'b0;
       pending_d = 1'b1;
-      choice_d  = choice_i;
     end
   end
 
@@ -63,23 +63,34 @@ module ep_rt_msg_timer #(
       armed_q   <= 1'b0;
       count_q   <= '0;
       pending_q <= 1'b0;
-      choice_q  <= '0;
-      counts_q  <= '0;
     end else begin
       armed_q   <= armed_d;
       count_q   <= count_d;
       pending_q <= pending_d;
-      choice_q  <= choice_d;
-      counts_q  <= count_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+      offset_q <= '0;
+      now_q <= '0;
+    end else begin
+      base_q <= base_i;
+      offset_q <= offset_i;
+      now_q <= time_i[TimerW-1:0];
     end
   end
 
   assign fire_o = (armed_q && (count_q == '0)) || (pending_q && due);
 
+  // the upper time bits are not needed for targets this close
+  logic unused_time;
+  assign unused_time = ^time_i[TimeW-1:TimerW];
+
 `ifndef SYNTHESIS
   `EP_ASSERT(FirePulse_A, fire_o && !arm_i |=> !fire_o)
   `EP_ASSERT(PendingAlone_A, pending_q |-> !armed_q)
-  `EP_ASSERT(ChoiceInRange_A, arm_i |-> (int'(choice_i) < Choices))
   `EP_ASSERT_KNOWN(ControlKnown_A, {arm_i, cancel_i, fire_o})
   `EP_COVER(LateTarget_C, pending_q && due)
 `endif

@@ -42,14 +42,6 @@ package ep_rt_pkg;
   localparam int unsigned RtStatusLimitBase = SyncToParityClks;
   localparam int unsigned RtStatusDecideBase = SyncToParityClks + DecConfirmDelay;
 
-  // clocks from the second cycle after arming to the cycle whose time is
-  // base + offset, the count the timer loads
-  function automatic logic [RtTimerW-1:0] rt_timer_count(input logic [RtTimerW-1:0] base,
-                                                         input logic [RtTimerW-1:0] offset,
-                                                         input logic [RtTimerW-1:0] now);
-    return base + offset - now - RtTimerW'(2);
-  endfunction
-
   // event log
   localparam int unsigned RtLogTagW = 48;
   localparam int unsigned RtLogSizeW = 4;
@@ -115,18 +107,18 @@ package ep_rt_pkg;
 
   // end of a message
   typedef enum logic [3:0] {
-    RT_OK         = 4'd0,
-    RT_ILLEGAL    = 4'd1,
-    RT_DATA_ERROR = 4'd2,
-    RT_WORD_COUNT = 4'd3,
-    RT_SUPERSEDED = 4'd4,
-    RT_NO_STATUS  = 4'd5,
-    RT_BAD_STATUS = 4'd6,
-    RT_BUSY       = 4'd7,
-    RT_SHUTDOWN   = 4'd8,
-    RT_FAILSAFE   = 4'd9,
-    RT_LATE_REPLY = 4'd10,
-    RT_DISABLED   = 4'd11
+    RT_OK          = 4'd0,
+    RT_ILLEGAL     = 4'd1,
+    RT_DATA_ERROR  = 4'd2,
+    RT_WORD_COUNT  = 4'd3,
+    RT_SUPERSEDED  = 4'd4,
+    RT_NO_STATUS   = 4'd5,
+    RT_BAD_STATUS  = 4'd6,
+    RT_BUSY        = 4'd7,
+    RT_SHUTDOWN    = 4'd8,
+    RT_FAILSAFE    = 4'd9,
+    RT_LATE_REPLY  = 4'd10,
+    RT_DISABLED    = 4'd11
   } rt_outcome_e;
 
   // command unit to message engine: one validated command
@@ -179,11 +171,11 @@ package ep_rt_pkg;
 
   // message engine to buffer manager, at validation
   typedef struct packed {
-    logic        transmit;
-    logic [4:0]  subaddress;
-    word_count_t words;
-    logic        broadcast;
-    logic [31:0] tag;
+    logic           transmit;
+    logic [4:0]     subaddress;
+    word_count_t    words;
+    logic           broadcast;
+    logic [31:0]    tag;
   } rt_buf_start_t;
 
   // register configuration seen by the bus side
@@ -217,17 +209,17 @@ package ep_rt_pkg;
 
   // one message end, to the log writer and counters
   typedef struct packed {
-    chip_time_t  tag;
-    logic [15:0] status_sent;
-    logic [15:0] command;
-    logic [15:0] second;
-    word_addr_t  data_addr;
-    word_count_t words;
-    rt_outcome_e outcome;
-    logic        bus;
-    logic        broadcast;
-    logic        log;
-    logic        irq;
+    chip_time_t   tag;
+    logic [15:0]  status_sent;
+    logic [15:0]  command;
+    logic [15:0]  second;
+    word_addr_t   data_addr;
+    word_count_t  words;
+    rt_outcome_e  outcome;
+    logic         bus;
+    logic         broadcast;
+    logic         log;
+    logic         irq;
   } rt_end_t;
 
   // log entry rows
