@@ -226,7 +226,11 @@ The second command arms the timer with its own tag as base and
 confirmed while the timer runs is compared by its tag: ``S - P2`` at most
 ``RTRT_TIMEOUT`` counts, a later one ends the message as ``NO_STATUS``. The
 timer firing with no sync in that cycle ends it as ``NO_STATUS`` too. The
-decision is therefore made from the tag and is exact to the clock. The
+decision is therefore made from the tag and is exact to the clock. The engine
+keeps ``Q`` in the timer's 17 bits from the second command on and reads only
+the sign of ``Q - S``, one carry chain behind the sync. That equals the
+comparison of ``S - P2`` while ``S`` lies within 2^16 clocks after the second
+command, which the timer ensures. The
 status word that follows is checked for errors, command sync, the second
 command's address, ME and busy, and the data words are then received as in
 ``RECEIVE``.

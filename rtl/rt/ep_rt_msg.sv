@@ -112,8 +112,8 @@ module ep_rt_msg
   logic rtrt_d;
   logic [15:0] second_word_q;
   logic [15:0] second_word_d;
-  logic [TimerW-1:0] second_tag_q;
-  logic [TimerW-1:0] second_tag_d;
+  logic [TimerW-1:0] status_limit_q;
+  logic [TimerW-1:0] status_limit_d;
   logic [15:0] status_word_q;
   logic [15:0] status_word_d;
   logic status_taken_q;
@@ -277,7 +277,7 @@ module ep_rt_msg
       .rx_left_i      (rx_left_q),
       .rtrt_i         (rtrt_q),
       .second_word_i  (second_word_q),
-      .second_tag_i   (second_tag_q),
+      .status_limit_i (status_limit_q),
       .status_sent_i  (status_sent_q),
       .late_i         (late_q),
       .shadow_i       (shadow_q),
@@ -306,7 +306,7 @@ module ep_rt_msg
       .rx_left_o      (rx_left_d),
       .rtrt_o         (rtrt_d),
       .second_word_o  (second_word_d),
-      .second_tag_o   (second_tag_d),
+      .status_limit_o (status_limit_d),
       .status_sent_o  (status_sent_d),
       .late_o         (late_d),
       .shadow_o       (shadow_d),
@@ -630,7 +630,7 @@ module ep_rt_msg
       mode_data_q <= '0;
       rtrt_q <= 1'b0;
       second_word_q <= '0;
-      second_tag_q <= '0;
+      status_limit_q <= '0;
       status_word_q <= '0;
       status_taken_q <= 1'b0;
       status_sent_q <= 1'b0;
@@ -662,7 +662,7 @@ module ep_rt_msg
       mode_data_q <= mode_data_d;
       rtrt_q <= cmd_valid_i ? 1'b0 : rtrt_d;
       second_word_q <= cmd_valid_i ? '0 : second_word_d;
-      second_tag_q <= second_tag_d;
+      status_limit_q <= status_limit_d;
       status_word_q <= status_word_d;
       status_taken_q <= status_taken_d;
       status_sent_q <= cmd_valid_i ? 1'b0 : status_sent_d;
@@ -722,6 +722,13 @@ module ep_rt_msg
   `EP_ASSERT(OneMessageAtATime_A, cmd_valid_i |-> !active)
   `EP_ASSERT(CommandAnnounced_A, cmd_valid_i |-> announced_q != '0)
   `EP_ASSERT(FrozenHasOutcome_A, phase_q == MSG_SUPERSEDED |-> outcome_q != RT_OK)
+  // the rt-rt decision reads only the sign of Q - S, which is exact while S
+  // lies within half the timer range after the second command
+  logic [TimerW-1:0] status_after_second;
+  assign status_after_second = TimerW'(dec_sync_tag_i[bus]) - status_limit_q +
+      TimerW'(rtrt_timeout_q);
+  `EP_ASSERT(StatusNearSecond_A,
+             (phase_q == MSG_RTRT_WAIT) && sync_valid |-> !status_after_second[TimerW-1])
 
   // handshakes
   `EP_ASSERT(AddressKnownAtEnd_A, emit && (end_record.words != '0) |-> xfer_active)

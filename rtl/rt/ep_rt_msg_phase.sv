@@ -8,7 +8,7 @@ module ep_rt_msg_phase
     input  word_count_t                      rx_left_i,
     input  logic                             rtrt_i,
     input  logic          [            15:0] second_word_i,
-    input  logic          [    RtTimerW-1:0] second_tag_i,
+    input  logic          [    RtTimerW-1:0] status_limit_i,
     input  logic                             status_sent_i,
     input  logic                             late_i,
     input  logic                             shadow_i,
@@ -37,7 +37,7 @@ module ep_rt_msg_phase
     output word_count_t                      rx_left_o,
     output logic                             rtrt_o,
     output logic          [            15:0] second_word_o,
-    output logic          [    RtTimerW-1:0] second_tag_o,
+    output logic          [    RtTimerW-1:0] status_limit_o,
     output logic                             status_sent_o,
     output logic                             late_o,
     output logic                             shadow_o,
@@ -55,12 +55,12 @@ module ep_rt_msg_phase
   command_t field;
   logic word_bad;
   logic second_here;
-  logic [RtTimerW-1:0] sync_age;
+  logic [RtTimerW-1:0] status_room;
   status_t their_status;
 
   assign field = command_t'(msg_i.word);
   assign word_bad = word_i.err_manchester || word_i.err_parity || word_i.err_bit_count;
-  assign sync_age = sync_tag_i[RtTimerW-1:0] - second_tag_i;
+  assign status_room = RtTimerW'(RtStatusLimitBase) + status_limit_i - sync_tag_i[RtTimerW-1:0];
   assign their_status = status_t'(word_i.data);
 
   // the second command of an rt-rt transfer takes the place of the first data word
@@ -73,7 +73,7 @@ module ep_rt_msg_phase
     rx_left_o = rx_left_i;
     rtrt_o = rtrt_i;
     second_word_o = second_word_i;
-    second_tag_o = second_tag_i;
+    status_limit_o = status_limit_i;
     status_sent_o = status_sent_i;
     late_o = late_i;
     shadow_o = shadow_i;
@@ -97,7 +97,7 @@ module ep_rt_msg_phase
             phase_o = MSG_RTRT_WAIT;
             rtrt_o = 1'b1;
             second_word_o = second_i.word;
-            second_tag_o = second_i.tag[RtTimerW-1:0];
+            status_limit_o = second_i.tag[RtTimerW-1:0] + RtTimerW'(rtrt_timeout_i);
             timer_arm_o = 1'b1;
             timer_base_o = second_i.tag[RtTimerW-1:0];
             timer_offset_o = RtTimerW'(RtStatusDecideBase) + RtTimerW'(rtrt_timeout_i);
@@ -133,7 +133,7 @@ module ep_rt_msg_phase
       MSG_RTRT_WAIT: begin
         if (sync_valid_i) begin
           timer_cancel_o = 1'b1;
-          if (sync_age <= RtTimerW'(RtStatusLimitBase) + RtTimerW'(rtrt_timeout_i)) begin
+          if (!status_room[RtTimerW-1]) begin
             phase_o = MSG_RTRT_WORD;
           end else begin
             found_o = 1'b1;
