@@ -347,12 +347,14 @@ module ep_rt
     end
   end
 
-  // commands without their end; a sender's broadcast receive is dropped with no end
+  // commands without their end; a sender's broadcast receive that is still
+  // waiting at the transmit command's hand-over is dropped with no end, but one
+  // already ended by a command on the other bus has had its end
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= '0;
     end else begin
-      open_q <= open_q + 2'(cmd_valid && !cmd.sender_of_broadcast) - 2'(end_taken);
+      open_q <= open_q + 2'(cmd_valid) - 2'(end_taken) - 2'(u_msg.drop);
     end
   end
 
