@@ -406,7 +406,8 @@ advances the write index with the grant of row 1. A ring that is full when
 the head is checked drops the entry, steps ``LOG_OVERFLOW`` and raises the
 ``OVERFLOW`` cause. The ``LOG`` cause is raised with the grant of row 1 when
 the end carried ``irq``. A ``LOG_BASE`` or ``LOG_SIZE`` write restarts the
-ring, and a row that was waiting for its grant is written to the new ring.
+ring. An entry under way is written again from row 0 into the new ring, so
+restarts a few clocks apart never hold the writer back.
 
 ``irq_o`` is a flop loaded with the OR of ``IRQ_STATUS`` masked by
 ``IRQ_MASK``, so it follows a new cause two cycles after the event.

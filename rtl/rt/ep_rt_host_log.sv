@@ -147,7 +147,10 @@ module ep_rt_host_log
       wr_q    <= '0;
       rd_q    <= '0;
     end else if (restart_i) begin
-      state_q <= WR_CHECK;
+      // an entry under way starts again at row 0 of the new ring rather than
+      // going back to the check, so restarts a few clocks apart cannot stall
+      // the writer
+      state_q <= fifo_empty ? WR_CHECK : WR_ROW0;
       wr_q    <= '0;
       rd_q    <= '0;
     end else begin
@@ -228,5 +231,6 @@ module ep_rt_host_log
   `EP_COVER(Drop_C, drop)
   `EP_COVER(FifoFull_C, fifo_full && end_valid_i)
   `EP_COVER(RestartMidEntry_C, restart_i && ram_req_o.req)
+  `EP_ASSERT(RestartKeepsEntry_A, restart_i && !fifo_empty |=> state_q == WR_ROW0)
 
 endmodule
