@@ -68,14 +68,11 @@ RT_ELAB_CMD = gatesyn lint --top ep_rt --rules chip --no-latches --check-all \
   -I rtl/common/pkg -F rtl/ep_rt.f
 
 RT_SYNTH_DIR := build/rt-host/synth
-RT_SYNTH_CMD = gatesyn --top ep_rt \
-  --lib $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
-  --lib $(IHP_SRAM)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib \
-  --lef $(IHP_STDCELL)/lef/sg13g2_tech.lef --lef $(IHP_STDCELL)/lef/sg13g2_stdcell.lef \
-  --lef $(IHP_SRAM)/lef/$(SRAM_MACRO).lef \
-  --sdc syn/ep_rt.sdc --same-polarity --threads $(NPROC) \
-  --blackbox $(SRAM_MACRO) -I rtl/common/pkg -o $(RT_SYNTH_DIR)/ep_rt.v --stat $(RT_SYNTH_DIR)/cells.txt \
-  syn/sram_macro_stub.v -F rtl/ep_rt.f
+# the remote terminal is built from the same script and for the same aim
+RT_SYNTH_CMD = SYNTH_TOP=ep_rt SYNTH_OUT=$(RT_SYNTH_DIR) SYNTH_THREADS=$(NPROC) SYNTH_LIBS="$(SYNTH_LIBS)" \
+  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_FIGURES="$(SYNTH_FIGURES)" SYNTH_SDC=syn/ep_rt.sdc \
+  SYNTH_INCLUDE=rtl/common/pkg SYNTH_BLACKBOX=$(SRAM_MACRO) SYNTH_EXTRA_FILES=syn/sram_macro_stub.v \
+  SYNTH_FILELIST=rtl/ep_rt.f gatesyn tools/synth.tcl
 
 # one unit as its own top, for an equivalence check of that unit alone; the
 # caller sets UNIT_TOP, UNIT_FILES, UNIT_INCLUDE and UNIT_DIR
@@ -94,14 +91,7 @@ EQUIV_REF_OUT = -o $(1)/ref.v --findings $(1)/findings.txt
 # own units (start, end, slack), read from the netlist of make synth-rt
 RT_PATHS_CMD = PDK_ROOT=$(PDK_ROOT) gatesyn tools/rt-paths.tcl $(RT_SYNTH_DIR)/ep_rt.v syn/ep_rt.sdc
 
-# the same synthesis built for a period 1.5 ns shorter (--period is in ps),
-# its paths timed at the real clock, to show which paths can keep that margin
-RT_MARGIN_DIR := build/rt-host/synth-margin
-RT_MARGIN_PERIOD_PS := 14125
-RT_MARGIN_SYNTH_CMD = $(subst $(RT_SYNTH_DIR),$(RT_MARGIN_DIR),$(RT_SYNTH_CMD)) --period $(RT_MARGIN_PERIOD_PS)
-RT_MARGIN_PATHS_CMD = $(subst $(RT_SYNTH_DIR),$(RT_MARGIN_DIR),$(RT_PATHS_CMD))
-
-.PHONY: synth-rt-paths synth-rt-margin
+.PHONY: synth-rt-paths
 
 synth-rt-paths:
 	@test -f $(RT_SYNTH_DIR)/ep_rt.v || { echo "no netlist: run make synth-rt first"; exit 1; }
@@ -109,10 +99,3 @@ synth-rt-paths:
 	@test $$(grep -c '^Endpoint' $(RT_SYNTH_DIR)/paths.txt) -eq 25 || { cat $(RT_SYNTH_DIR)/paths.txt; echo "path report incomplete"; exit 1; }
 	@grep -e '^worst' -e '^Endpoint' $(RT_SYNTH_DIR)/paths.txt
 
-synth-rt-margin:
-	mkdir -p $(RT_MARGIN_DIR)
-	$(RT_MARGIN_SYNTH_CMD) > $(RT_MARGIN_DIR)/synth.log 2>&1 || { tail -20 $(RT_MARGIN_DIR)/synth.log; exit 1; }
-	@grep -e '$(SYNTH_SUMMARY_PATTERN)' $(RT_MARGIN_DIR)/synth.log || { echo "no synthesis summary"; exit 1; }
-	@$(RT_MARGIN_PATHS_CMD) > $(RT_MARGIN_DIR)/paths.txt 2>&1 || { cat $(RT_MARGIN_DIR)/paths.txt; exit 1; }
-	@test $$(grep -c '^Endpoint' $(RT_MARGIN_DIR)/paths.txt) -eq 25 || { cat $(RT_MARGIN_DIR)/paths.txt; echo "path report incomplete"; exit 1; }
-	@grep -e '^worst' -e '^Endpoint' $(RT_MARGIN_DIR)/paths.txt
