@@ -79,6 +79,12 @@ set. A word with a command sync and an error flag changes nothing. Commands
 for other RTs are ignored, except as the second command of an RT-RT transfer
 and while this RT receives data (below).
 
+The decoder, shared with the bus controller, gives a word a bit-count error
+unless the line is quiet for a quarter bit (16 clocks) after its parity bit
+or the next sync follows contiguously. Activity that starts within that
+quarter bit and forms no sync cannot be told from a further bit, so a command
+word followed by it is ignored.
+
 The command word holds the RT address in bits 15:11, T/R in bit 10 (1 is
 transmit), the subaddress in bits 9:5 and the word count or mode code in
 bits 4:0. Subaddress 0 or 31 marks a mode code. A word count of 0 means 32.
