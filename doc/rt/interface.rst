@@ -198,6 +198,13 @@ next message after the minimum gap of the standard whatever ``RESP_DELAY``
 is. A message on a shut-down bus likewise ignores syncs after its reply
 would have started.
 
+Activity after the line has gone idle neither delays a broadcast's end nor
+changes its outcome, so a broadcast is never ``LATE_REPLY``. On a shut-down
+bus, an onset between ``P`` and the start of the withheld reply holds that
+start as it would hold a reply, and a confirmed sync ends the message as
+``WORD_COUNT``. Otherwise the message ends one reply length after the held
+start, and its outcome stays ``SHUTDOWN``.
+
 The reply is sent on the bus the command came on. Both transmitters never
 drive at once.
 
