@@ -1,7 +1,7 @@
 # remote terminal: synthesis stages, layout, equivalence and gate-level runs
 
+# the synthesis script writes its stages there itself
 RT_SYNTH_STAGES := $(RT_SYNTH_DIR)/stages
-RT_SYNTH_CMD += --stages $(RT_SYNTH_STAGES)
 
 # layout as for ep_bc, from the remote terminal's own config
 RT_PNR_DIR := build/rt/pnr
