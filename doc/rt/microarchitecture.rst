@@ -186,17 +186,9 @@ Reply timer
 ~~~~~~~~~~~
 
 The timer is armed with a base taken from a decoder tag and an offset, and
-fires in the cycle whose chip time is ``base + offset``. A target already
-passed fires at once. Only the low 17 bits of the times are used.
-
-The sum is kept off the arming decision. The timer registers the base, the
-offset and the chip time in every cycle, so the decoder word and the phase
-decisions reach only those registers and the arming pulse. In the cycle after
-arming it forms ``base + offset - time - 2`` from the registers, with the
-time of the arming cycle. It fires in that cycle if this count shows a target
-already reached, and otherwise loads the count into its down counter. The
-timer therefore fires on the same clock as a counter loaded with
-``base + offset - time - 1`` in the arming cycle.
+loads ``base + offset - time - 1`` into a down counter, so it fires in the
+cycle whose chip time is ``base + offset``. A target already passed fires at
+once. Only the low 17 bits of the times are used.
 
 For a reply the base is the tag of the last word the RT received and the
 offset ``1152 + RESP_DELAY - 97``. The status word is offered to the encoder
