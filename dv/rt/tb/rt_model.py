@@ -499,8 +499,9 @@ class RtModel:
             msg.transfer = self.buffers.start(cmd.transmit, cmd.subaddress, cmd.count, word.s)
         msg.expected = cmd.words_in()
         msg.next_s = word.s + WORD
-        if cmd.is_mode and cmd.field == 18:
-            msg.mode_data = msg.saved_last_command[0]
+        if cmd.is_mode and cmd.transmit and cmd.field >= 16:
+            data = {16: self.vector, 18: msg.saved_last_command[0], 19: self.bit_word}
+            msg.mode_data = data.get(cmd.field, 0)
         if msg.expected:
             msg.phase = "rx"
         else:
@@ -521,9 +522,7 @@ class RtModel:
             return words
         if cmd.is_mode:
             if cmd.transmit and cmd.field >= 16:
-                data = {16: self.vector, 18: msg.mode_data, 19: self.bit_word}.get(cmd.field, 0)
-                msg.mode_data = data
-                words.append((DATA_SYNC, data))
+                words.append((DATA_SYNC, msg.mode_data))
             return words
         if cmd.transmit:
             for k in range(cmd.count):
@@ -602,11 +601,7 @@ class RtModel:
             end.second = msg.second
         elif cmd.is_mode and cmd.field >= 16 and msg.legal:
             if cmd.transmit:
-                end.second = msg.mode_data if msg.reply is not None and msg.reply.cut is None else 0
-                # the specification does not say whether a reply cut before its data word's
-                # parity still logs the data word, so either value is taken
-                if msg.reply is None or msg.reply.cut is not None:
-                    end.loose += ("second",)
+                end.second = msg.mode_data
             elif msg.received:
                 end.second = msg.received[0]
         elif cmd.is_mode and cmd.field >= 16 and msg.received:
