@@ -42,9 +42,8 @@ rt-soak-%:
 	PYTHONPATH=$(RT_TB_PATH) RT_RANDOM_ROUNDS=$(SOAK_ROUNDS) $(RT_TB_RUN) $(RT_SOAK_DIR)/$* \
 	  $(RT_TB_TOP) test_rt_random $* $(RT_TB_FILELIST) $(RT_TB_SIM_ARGS)
 
-# cases found by the random regression, each a directed test; the target
-# stays out of RT_TEST_TARGETS while one of its cases trips a design assertion,
-# which ends the simulator in error whatever the known-failures list holds
+# cases found by the random regression, each a directed test
+RT_TEST_TARGETS += test-rt-found
 
 .PHONY: test-rt-found
 
