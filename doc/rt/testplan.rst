@@ -483,21 +483,21 @@ Each case that the random regression finds is kept as a directed test in
        turn; the design's end and open-message assertions fail after the
        transmit ends, while every compared result matches the model
      - ``test_rt_found.broadcast_receive_superseded_before_its_transmit_command``
-     - open, known failure
-   * - line activity that forms no sync, from 8 clocks after the parity of
-       a transmit command for 34 clocks; the command is dropped with no
-       reply, log entry or count, where the model holds and then sends the
+     - fixed: the top level's end accounting counted a dropped receive
+       that the other bus had already ended
+   * - line activity that forms no sync, from 8 clocks after the end of a
+       transmit command for 34 clocks; the command is dropped with no
+       reply, log entry or count, where the model held and then sent the
        reply on time
      - ``test_rt_found.activity_just_after_a_transmit_command``
-     - open, known failure
+     - specification: a word not followed by a quarter bit of quiet line
+       has a bit-count error; the model and the test follow it, and the
+       test also runs the activity 40 clocks after the end, where the
+       reply is held and sent on time
 
-``make test-rt-found`` is not part of CI while a case in it trips a design
-assertion, because the simulator then ends in error and the known-failures
-list cannot waive that.
-
-A transmit mode code whose reply is cut before its data word's parity may
-log that data word or 0 in ``second``, because the specification does not
-say which, and the model accepts both.
+``make test-rt-found`` runs in CI. A transmit mode code logs the data word
+taken at validation in ``second`` even when its reply is cut, as the
+specification states, and the model expects that word.
 
 Running
 -------
@@ -659,5 +659,5 @@ transmit phase alone, and cleared at every validation, was read from the RTL.
 The waiver of row 2 had held that the log writer's queue never fills. A host
 that writes ``LOG_BASE`` every third clock restarts the writer before it
 finishes an entry, so the queue fills after four ends. With seven ends the
-block loses one (``seven_ends_under_log_restarts``, listed in
-``dv/known_failures.txt``).
+block lost one. A restart now sends an entry under way back to row 0 of the
+new ring, and ``seven_ends_under_log_restarts`` passes in CI.

@@ -19,6 +19,8 @@ DATA_SYNC = 0
 DELIVERY = 1200
 CONTIGUOUS_SLACK = 16
 HOLD_SURE = 30
+WORD_END = WORD - MID_SYNC
+QUARTER_BIT = 16
 
 # outcome codes
 OK = 0
@@ -327,6 +329,7 @@ class RtModel:
         """Feed one batch of decoder words, line activity and host actions,
         in time order, and run on to `until`."""
         self.pending = sorted(events, key=lambda e: e.delivery)
+        self.mark_followed_words(self.pending)
         while self.pending:
             event = self.pending[0]
             self.advance(event.delivery)
@@ -338,6 +341,18 @@ class RtModel:
             else:
                 self.word(event)
         self.advance(until)
+
+    @staticmethod
+    def mark_followed_words(events):
+        """A word whose line is not quiet for a quarter bit after its parity
+        bit, and whose activity forms no sync, has a bit-count error."""
+        for word in events:
+            if not isinstance(word, RxWord) or not word.valid:
+                continue
+            end = word.s + WORD_END
+            if any(isinstance(other, Activity) and other.bus == word.bus
+                   and end <= other.start < end + QUARTER_BIT for other in events):
+                word.valid = False
 
     def sync_before(self, msg, time):
         """A word still to be delivered on the message's bus that ends it

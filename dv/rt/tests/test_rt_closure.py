@@ -1,5 +1,3 @@
-import os
-
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -155,15 +153,11 @@ async def five_ends_under_log_restarts(dut):
     bench.finish()
 
 
-# the block loses an end here and its assertions fail, which would fail the
-# whole module, so this case is collected only by make test-rt-closure-open
-if os.environ.get("RT_CLOSURE_OPEN"):
-
-    @cocotb.test()
-    async def seven_ends_under_log_restarts(dut):
-        """Seven ends while a stream of LOG_BASE writes holds the log
-        writer: its queue of four and the engine's two places are full
-        before the seventh end, which must still be counted."""
-        bench = await open_bench(dut, ADDRESS)
-        await ends_under_log_restarts(bench, 7, 3000)
-        bench.finish()
+@cocotb.test()
+async def seven_ends_under_log_restarts(dut):
+    """Seven ends while a stream of LOG_BASE writes holds the log writer:
+    its queue of four and the engine's two places are full before the
+    seventh end, which must still be counted."""
+    bench = await open_bench(dut, ADDRESS)
+    await ends_under_log_restarts(bench, 7, 3000)
+    bench.finish()

@@ -31,22 +31,24 @@ async def broadcast_receive_superseded_before_its_transmit_command(dut):
 
 @cocotb.test()
 async def activity_just_after_a_transmit_command(dut):
-    """Line activity that forms no sync, starting 8 clocks after the end of
-    a transmit command word (P + 40) and ending long before the reply
-    start: the hold is released in time and the reply is on time."""
+    """Line activity that forms no sync after a transmit command word: 8
+    clocks after the word's end (P + 40) it falls in the quarter bit, so the
+    word is ignored; 40 clocks after (P + 72) the hold is released before
+    the reply start and the reply is on time."""
     bench = await open_bench(dut, 18)
     await bench.descriptor(1, 9, Config(SINGLE, log_success=True, buffer0=0x300))
     await bench.write_words(0x300, [0x3000 + k for k in range(32)])
     bench.touched.add((1, 9))
-    for kind in ("noise", "level"):
-        for bus in (0, 1):
-            s = bench.soon()
-            bench.send(bench.bc.send(bus, [cmd(18, 1, 9, 3)], s))
-            p = s + 1152
-            if kind == "noise":
-                bench.send(bench.junk.noise(bus, p + 40, 34))
-            else:
-                bench.send(bench.junk.glitch(bus, p + 40, 34))
-            ends = await bench.check_round()
-            bench.expect_outcomes(ends, ["OK"], f"{kind} at P + 40 on bus {bus}")
+    for after, outcomes in ((40, []), (72, ["OK"])):
+        for kind in ("noise", "level"):
+            for bus in (0, 1):
+                s = bench.soon()
+                bench.send(bench.bc.send(bus, [cmd(18, 1, 9, 3)], s))
+                p = s + 1152
+                if kind == "noise":
+                    bench.send(bench.junk.noise(bus, p + after, 34))
+                else:
+                    bench.send(bench.junk.glitch(bus, p + after, 34))
+                ends = await bench.check_round()
+                bench.expect_outcomes(ends, outcomes, f"{kind} at P + {after} on bus {bus}")
     bench.finish()
