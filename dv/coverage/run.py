@@ -4,14 +4,14 @@ import argparse
 import json
 import os
 import shutil
-import signal
 import subprocess
 import sys
-import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from jobs import Pool, Slots, run_timed  # noqa: E402
 COVER_SOURCE = ROOT / "dv/coverage/ep_bc_cover.sv"
 CONTROL_FILE = ROOT / "dv/coverage/verilator.vlt"
 TEST_PATHS = [ROOT / "dv/tb", ROOT / "dv/tests", ROOT / "dv/unit"]
@@ -80,9 +80,21 @@ def flatten(filelist, relative_to=None):
 def build(toplevel, filelist, build_dir, jobs):
     from cocotb_tools import runner as runners
 
-    # the runner compiles on at most four jobs unless told otherwise
+    # the runner compiles on at most four jobs unless told otherwise; under
+    # make -jN the compile takes make's job slots instead
     runners.MAX_PARALLEL_BUILD_JOBS = jobs
-    runner = runners.get_runner("verilator")
+    shared = "--jobserver-auth=fifo:" in os.environ.get("MAKEFLAGS", "")
+
+    class Verilator(runners.Verilator):
+        def _build_command(self):
+            commands = super()._build_command()
+            if shared:
+                for command in commands:
+                    if command[:2] == ["make", "-j"]:
+                        del command[1:3]
+            return commands
+
+    runner = Verilator()
     log = build_dir.parent / f"build_{toplevel}.log"
     sources = [CONTROL_FILE, COVER_SOURCE] if COVER_SOURCE else [CONTROL_FILE]
     runner.build(hdl_toplevel=toplevel, build_dir=build_dir, sources=sources,
@@ -131,17 +143,9 @@ def spawn(module, toplevel, build_dir, run_dir, seed):
     run_dir.mkdir(parents=True, exist_ok=True)
     for stale in ("results.xml", "coverage.dat", "sim.log"):
         (run_dir / stale).unlink(missing_ok=True)
-    begin = time.monotonic()
     command = [sys.executable, __file__, "one", module, toplevel, str(build_dir), str(run_dir), str(seed)]
     with open(run_dir / "runner.log", "w") as out:
-        process = subprocess.Popen(command, env=env, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            status = process.wait(timeout=MODULE_TIMEOUT_S)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = "timeout"
-    return module, status, time.monotonic() - begin
+        return run_timed(command, MODULE_TIMEOUT_S, env=env, stdout=out, stderr=subprocess.STDOUT)
 
 
 def check(module, status, run_dir):
@@ -155,54 +159,76 @@ def check(module, status, run_dir):
     return result.returncode == 0 and status != "timeout", lines
 
 
-def main_all(args):
+def configure(options):
     global COVER_SOURCE, CONTROL_FILE, TEST_PATHS
-    COVER_SOURCE = ROOT / args.cover_source if args.cover_source else None
-    CONTROL_FILE = ROOT / args.control
-    TEST_PATHS = [ROOT / path for path in args.test_paths.split(":")]
-    BUILD_ARGS.extend(args.build_arg)
+    COVER_SOURCE = ROOT / options["cover_source"] if options["cover_source"] else None
+    CONTROL_FILE = ROOT / options["control"]
+    TEST_PATHS = [ROOT / path for path in options["test_paths"].split(":")]
+    BUILD_ARGS.extend(options["build_arg"])
+
+
+def main_all(args):
+    options = {key: getattr(args, key) for key in ("cover_source", "control", "test_paths", "build_arg")}
+    configure(options)
+    # the build processes read the same options
+    os.environ["EP_COVERAGE_OPTIONS"] = json.dumps(options)
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     modules = read_modules(args.modules)
     shutil.rmtree(build_root / "run", ignore_errors=True)
 
-    # one build per testbench top; the modules of a top start as soon as its
-    # build is done, longest first from the durations of the last run
+    # one build per testbench top, each in a process of its own; the modules
+    # of a top start as soon as its build is done, longest first from the
+    # durations of the last run, or else those named first, then as listed
     durations_file = build_root / "durations.json"
     durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
-    tops = sorted({(top, filelist) for _, top, filelist in modules})
-    print(f"coverage: building {', '.join(top for top, _ in tops)}, then running {len(modules)} test modules"
-          f" on {args.jobs} jobs", flush=True)
+    first = args.first.split()
+    tops = list(dict.fromkeys((top, filelist) for _, top, filelist in modules))
+    print(f"coverage: building {', '.join(top for top, _ in tops)}, then running {len(modules)} test modules",
+          flush=True)
     broken = set()
-    futures = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool, ThreadPoolExecutor(max_workers=len(tops)) as builds:
-        jobs = {builds.submit(build, top, filelist, build_root / top, args.jobs): top for top, filelist in tops}
-        for job in as_completed(jobs):
-            top = jobs[job]
-            try:
-                job.result()
-            except Exception as error:
-                print(f"FAIL: build of {top}: {error}; see {build_root / f'build_{top}.log'}")
-                broken.add(top)
-                continue
-            runnable = sorted((m for m in modules if m[1] == top), key=lambda m: -durations.get(m[0], 1e9))
-            futures += [pool.submit(spawn, module, top, build_root / top, build_root / "run" / module, args.seed)
-                        for module, _, _ in runnable]
-        results = {}
-        for future in futures:
-            module, status, seconds = future.result()
-            results[module] = (status, seconds)
-            durations[module] = round(seconds, 1)
+    results = {}
+    usage = {}
+    lock = threading.Lock()
+    pool = Pool(Slots(args.jobs))
+
+    def run_module(module, top):
+        outcome = spawn(module, top, build_root / top, build_root / "run" / module, args.seed)
+        with lock:
+            results[module] = outcome
+
+    def build_top(top, filelist):
+        command = [sys.executable, __file__, "build", top, filelist, str(build_root / top), str(args.jobs)]
+        with open(build_root / f"build_{top}.runner.log", "w") as out:
+            status, *seconds = run_timed(command, MODULE_TIMEOUT_S, stdout=out, stderr=subprocess.STDOUT)
+        with lock:
+            usage[f"build {top}"] = seconds
+        if status != 0:
+            print(f"FAIL: build of {top} ({status}); see {build_root / f'build_{top}.log'}", flush=True)
+            broken.add(top)
+            return
+        for order, (module, _, _) in enumerate(m for m in modules if m[1] == top):
+            hint = first.index(module) if module in first else len(first)
+            pool.submit((1, -durations.get(module, 1e9), hint, order), run_module, module, top)
+
+    for order, (top, filelist) in enumerate(tops):
+        pool.submit((0, order), build_top, top, filelist)
+    pool.join()
+    for module, (status, *seconds) in results.items():
+        usage[module] = seconds
+        durations[module] = round(seconds[0], 1)
     durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
+    (build_root / "usage.txt").write_text("".join(f"{name} {wall:.1f} {user:.1f} {system:.1f}\n"
+                                                  for name, (wall, user, system) in usage.items()))
 
     failed = [f"{m[0]} (testbench {m[1]} did not build)" for m in modules if m[1] in broken]
     for module, top, _ in modules:
         if module not in results:
             print(f"{module}: FAIL, not run because {top} did not build")
             continue
-        status, seconds = results[module]
+        status, seconds, user, system = results[module]
         ok, lines = check(module, status, build_root / "run" / module)
-        print(f"{module}: {'pass' if ok else 'FAIL'} in {seconds:.0f} s")
+        print(f"{module}: {'pass' if ok else 'FAIL'} in {seconds:.0f} s, {user + system:.0f} s of processor time")
         for line in lines:
             if not ok or line.startswith("known failure"):
                 print(f"  {line}")
@@ -216,6 +242,11 @@ def main():
     if len(sys.argv) > 1 and sys.argv[1] == "one":
         module, toplevel, build_dir, run_dir, seed = sys.argv[2:7]
         return run_one(toplevel, module, Path(build_dir), Path(run_dir), int(seed))
+    if len(sys.argv) > 1 and sys.argv[1] == "build":
+        toplevel, filelist, build_dir, jobs = sys.argv[2:6]
+        configure(json.loads(os.environ["EP_COVERAGE_OPTIONS"]))
+        build(toplevel, filelist, Path(build_dir), int(jobs))
+        return 0
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
     parser.add_argument("--modules", required=True, help="file of 'test_module toplevel filelist' lines")
@@ -225,6 +256,7 @@ def main():
     parser.add_argument("--control", default="dv/coverage/verilator.vlt")
     parser.add_argument("--test-paths", default="dv/tb:dv/tests:dv/unit")
     parser.add_argument("--build-arg", action="append", default=[], help="further Verilator argument")
+    parser.add_argument("--first", default="", help="modules to start first, longest first")
     return main_all(parser.parse_args())
 
 
