@@ -14,7 +14,6 @@ passes only when the proof completes; a failed, undecided or timed-out proof
 fails.
 """
 import argparse
-import concurrent.futures
 import csv
 import json
 import os
@@ -22,13 +21,14 @@ import re
 import shutil
 import subprocess
 import sys
-import time
+import threading
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 from check_results import known_failures  # noqa: E402
+from jobs import Pool, Slots, run_timed  # noqa: E402
 HERE = Path(__file__).resolve().parent
 # each block's tables (same columns), file list, top and copy folder prefix
 BLOCKS = {
@@ -49,6 +49,8 @@ def select(block):
 
 
 select("bc")
+USAGE = {}
+USAGE_LOCK = threading.Lock()
 FORMAL_POWER = ROOT / "dv" / "formal" / "ep_formal_power.sv"
 COPY_DIRS = ["rtl", "dv", "sw", "tools", "syn", "Makefile"]
 
@@ -199,17 +201,25 @@ def prove(row, work, timeout):
         "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
         f"read_slang -DSYNTHESIS -DFORMAL -I{ROOT / 'rtl' / 'common' / 'pkg'} {sources} --top {top}\n"
         f"prep -top {top}\n")
-    try:
-        proc = subprocess.run(["sby", "-f", "miter.sby"], cwd=proof, capture_output=True, text=True,
-                              timeout=timeout)
-    except subprocess.TimeoutExpired:
+    status, text = logged(["sby", "-f", "miter.sby"], work, timeout, cwd=proof)
+    if status == "timeout":
         return "proof time-out (not a pass)"
-    (work / "mutant.log").write_text(proc.stdout + proc.stderr)
-    if proc.returncode == 0 and "DONE (PASS" in proc.stdout:
+    if status == 0 and "DONE (PASS" in text:
         return "proved equivalent"
-    if "DONE (FAIL" in proc.stdout:
+    if "DONE (FAIL" in text:
         return "proof failed: the outputs can differ"
-    return f"proof undecided or not run (sby exit {proc.returncode})"
+    return f"proof undecided or not run (sby exit {status})"
+
+
+def logged(command, work, timeout, **options):
+    """Run a command into the copy's mutant.log; its status and output, and
+    its usage kept for the row."""
+    log = work / "mutant.log"
+    with log.open("w") as out:
+        status, *seconds = run_timed(command, timeout, stdout=out, stderr=subprocess.STDOUT, **options)
+    with USAGE_LOCK:
+        USAGE[work.name] = seconds
+    return status, log.read_text(errors="replace")
 
 
 def run(row, timeout, proved=False):
@@ -225,18 +235,14 @@ def run(row, timeout, proved=False):
         env["COCOTB_TEST_FILTER"] = rf"\.{re.escape(case)}$"
     else:
         env.pop("COCOTB_TEST_FILTER", None)
-    try:
-        proc = subprocess.run(["make", "-C", str(work), target],
-                              capture_output=True, text=True, timeout=timeout, env=env)
-    except subprocess.TimeoutExpired:
+    status, text = logged(["make", "-C", str(work), target], work, timeout, env=env)
+    if status == "timeout":
         return "time-out (not a kill)"
-    (work / "mutant.log").write_text(proc.stdout + proc.stderr)
     found, failures, names = results_of(work)
     if case and found and case not in names:
         return f"{case} did not run (not a kill)"
-    if proc.returncode == 0:
+    if status == 0:
         return "survived"
-    text = proc.stdout + proc.stderr
     if failures or "the simulator exited with status" in text:
         return "killed"
     if not found:
@@ -275,23 +281,24 @@ def main():
     durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
     order = sorted(selected, key=lambda row: -durations.get(row["id"], 1e9))
 
-    def timed(row):
-        begin = time.monotonic()
-        if row["test"] or row["id"] in equivalent:
-            verdict = run(row, args.timeout, row["id"] in equivalent)
-        else:
-            verdict = "no test named"
-        durations[row["id"]] = round(time.monotonic() - begin, 1)
-        return verdict
+    verdicts = {}
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = dict(zip((row["id"] for row in order), pool.map(timed, order)))
-    durations_file.parent.mkdir(parents=True, exist_ok=True)
-    durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
+    def timed(row):
+        if row["test"] or row["id"] in equivalent:
+            verdicts[row["id"]] = run(row, args.timeout, row["id"] in equivalent)
+        else:
+            verdicts[row["id"]] = "no test named"
+
+    pool = Pool(Slots(args.jobs))
+    for rank, row in enumerate(order):
+        pool.submit(rank, timed, row)
+    pool.join()
     bad = 0
     passed = 0
     for row in selected:
         verdict = verdicts[row["id"]]
+        wall, user, system = USAGE.get(f"{COPY}{int(row['id']):02d}", (0.0, 0.0, 0.0))
+        durations[row["id"]] = round(wall, 1)
         if verdict in ("killed", "proved equivalent"):
             passed += 1
         elif row["id"] in waived:
@@ -299,7 +306,9 @@ def main():
         else:
             bad += 1
         print(f"mutant {row['id']:>2} {row['unit']:<7} {row['file']}:{row['line']} {row['test']} {verdict}"
-              f" in {durations[row['id']]:.0f} s")
+              f" in {wall:.0f} s, {user + system:.0f} s of processor time")
+    durations_file.parent.mkdir(parents=True, exist_ok=True)
+    durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
     print(f"{passed} passed, {bad} failed")
     return 1 if bad else 0
 
