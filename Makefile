@@ -18,10 +18,47 @@ include dv/rt/rt.mk
 RTL_FILES := rtl/ep_bc.f
 SRAM_STUB := syn/sram_macro_stub.v
 
-.PHONY: ci lint lint-sim lint-synth elab test test-report synth pnr mutants mutants-ci clean
+.PHONY: ci ci-steps lint lint-sim lint-synth elab test test-report synth pnr mutants mutants-ci clean
 
-# the regression's summary is printed again last, so the run closes with its count
-ci: lint elab test formal mutants-ci coverage test-report
+# a make started from a job of make -jN shares its job slots; alone it takes NPROC
+PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(NPROC))
+
+# every step of ci, for each block, draws on one pool of NPROC jobs, the
+# longest first; the step times and then the regression's summary close the run
+CI_TIMES := build/ci-times.txt
+TIMED = python3 dv/jobs.py time $(CURDIR)/$(CI_TIMES)
+CI_STEPS := coverage-bc test-bc coverage-rt test-rt mutants-bc mutants-rt formal-bc formal-rt \
+  lint-bc lint-rt elab-bc elab-rt
+
+ci:
+	@mkdir -p build && rm -f $(CI_TIMES) $(TEST_SUMMARY)
+	+@status=0; \
+	$(TIMED) ci all -- $(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target ci-steps || status=1; \
+	python3 dv/summarize.py --times $(CI_TIMES); \
+	python3 dv/summarize.py $(TEST_SUMMARY) $(words $(TEST_TARGETS)) || status=1; \
+	exit $$status
+
+ci-steps: $(addprefix ci-,$(CI_STEPS))
+
+# each block's share of a step; the remote terminal's share is what its
+# includes add to the step, and the bus controller's is the rest
+CI_MAKE = $(MAKE) --no-print-directory -k
+CI_TEST = env EP_TEST_SUMMARY=$(CURDIR)/$(TEST_SUMMARY) $(CI_MAKE)
+CI_RT_FORMAL = $(filter formal-rt%,$(FORMAL_TARGETS))
+CI_BC_TESTS = $(filter-out $(RT_TEST_TARGETS),$(TEST_TARGETS))
+
+ci-lint-bc: ; +@$(TIMED) lint bc -- $(CI_MAKE) $(addprefix -o ,$(RT_LINT_TARGETS)) lint
+ci-lint-rt: ; +@$(TIMED) lint rt -- $(CI_MAKE) $(RT_LINT_TARGETS)
+ci-elab-bc: ; +@$(TIMED) elab bc -- $(CI_MAKE) $(addprefix -o ,$(RT_ELAB_TARGETS)) elab
+ci-elab-rt: ; +@$(TIMED) elab rt -- $(CI_MAKE) $(RT_ELAB_TARGETS)
+ci-test-bc: ; +@$(TIMED) test bc -- $(CI_TEST) --output-sync=target $(CI_BC_TESTS)
+ci-test-rt: ; +@$(TIMED) test rt -- $(CI_TEST) --output-sync=target $(RT_TEST_TARGETS)
+ci-formal-bc: ; +@$(TIMED) formal bc -- $(CI_MAKE) --output-sync=target $(filter-out $(CI_RT_FORMAL),$(FORMAL_TARGETS))
+ci-formal-rt: ; +@$(TIMED) formal rt -- $(CI_MAKE) --output-sync=target $(CI_RT_FORMAL)
+ci-mutants-bc: ; +@$(TIMED) mutants bc -- $(CI_MAKE) mutants
+ci-mutants-rt: ; +@$(TIMED) mutants rt -- $(CI_MAKE) -o mutants mutants-ci
+ci-coverage-bc: ; +@$(TIMED) coverage bc -- $(CI_MAKE) -o coverage-rt coverage
+ci-coverage-rt: ; +@$(TIMED) coverage rt -- $(CI_MAKE) coverage-rt
 
 # lint: both shipped builds, simulation and synthesis
 lint: lint-sim lint-synth $(RT_LINT_TARGETS)
@@ -40,12 +77,16 @@ elab: $(RT_ELAB_TARGETS)
 	$(ELAB_CMD)
 
 # every test module runs, in parallel, the long ones first; the summary fails on any failure or missing result
-TEST_TARGETS = $(SCHED_TEST_TARGETS) $(CORNERS_TARGETS) test-dec $(TOP_TARGETS) $(RT_TEST_TARGETS)
+FIRST = $(foreach item,$(1),$(filter $(item),$(2))) $(filter-out $(1),$(2))
+TEST_FIRST := test-sched-long test-dec test-closure test-aperiodic test-retry test-corners test-random \
+  test-jitter test-rt-modes
+TEST_TARGETS = $(call FIRST,$(TEST_FIRST),$(SCHED_TEST_TARGETS) $(CORNERS_TARGETS) test-dec $(TOP_TARGETS) \
+  $(RT_TEST_TARGETS))
 TEST_SUMMARY := build/test-summary.txt
 
 test:
 	@mkdir -p build && rm -f $(TEST_SUMMARY)
-	@EP_TEST_SUMMARY=$(CURDIR)/$(TEST_SUMMARY) $(MAKE) --no-print-directory -k -j$(NPROC) \
+	+@EP_TEST_SUMMARY=$(CURDIR)/$(TEST_SUMMARY) $(MAKE) --no-print-directory -k $(PARALLEL) \
 	  --output-sync=target $(TEST_TARGETS) || true
 	@python3 dv/summarize.py $(TEST_SUMMARY) $(words $(TEST_TARGETS))
 

@@ -1,10 +1,35 @@
 #!/usr/bin/env python3
-"""Sum the per-module counts of one test run and fail on any failure or missing module."""
+"""Sum the per-module counts of one test run and fail on any failure or missing module.
+
+With --times FILE, print the elapsed and processor time of make ci's steps instead.
+"""
 import sys
 from pathlib import Path
 
+STEP_ORDER = ["lint", "elab", "test", "formal", "mutants", "coverage", "ci"]
+
+
+def clock(seconds):
+    return f"{int(seconds) // 60}:{int(seconds) % 60:02d}"
+
+
+def times(path):
+    """Steps overlap in time, so their elapsed times do not add up to the run's."""
+    rows = [line.split() for line in path.read_text().splitlines() if line.strip()] if path.exists() else []
+    if not rows:
+        print(f"no step times in {path}")
+        return 1
+    rows.sort(key=lambda row: (STEP_ORDER.index(row[0]) if row[0] in STEP_ORDER else len(STEP_ORDER), row[1]))
+    print(f"{'step':<10}{'block':<7}{'elapsed':>9}{'processor':>11}")
+    for step, block, wall, user, system, status in rows:
+        note = "" if status == "0" else f"  exit {status}"
+        print(f"{step:<10}{block:<7}{clock(float(wall)):>9}{clock(float(user) + float(system)):>11}{note}")
+    return 0
+
 
 def main():
+    if sys.argv[1] == "--times":
+        return times(Path(sys.argv[2]))
     summary = Path(sys.argv[1])
     expected = int(sys.argv[2])
     lines = summary.read_text().split("\n") if summary.exists() else []
