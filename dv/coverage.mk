@@ -7,6 +7,10 @@ COV_SEED ?= $(if $(SEED),$(SEED),1)
 COV_GOAL := 90
 COV_TEST_MAKEFILES := dv/top.mk dv/sched.mk dv/corners.mk
 
+# the longest runs, started first
+COV_FIRST = test_sched+$(SCHED_LONG_sched) test_closure test_aperiodic test_retry test_corners \
+  test_random test_jitter
+
 .PHONY: coverage coverage-modules
 
 # every module runs and the report is written, then any failure fails the target
@@ -16,7 +20,7 @@ coverage:
 	  coverage-modules > $(COV_BUILD)/modules.txt
 	@status=0; \
 	python3 dv/coverage/run.py --build $(COV_BUILD) --modules $(COV_BUILD)/modules.txt \
-	  --jobs $(COV_JOBS) --seed $(COV_SEED) || status=1; \
+	  --jobs $(COV_JOBS) --seed $(COV_SEED) --first "$(COV_FIRST)" || status=1; \
 	python3 dv/coverage/report.py --build $(COV_BUILD) --modules $(COV_BUILD)/modules.txt \
 	  --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst --goal $(COV_GOAL) || status=1; \
 	exit $$status
