@@ -276,10 +276,11 @@ def main():
                 if (not args.units or row["unit"] in args.units)
                 and (not args.ids or int(row["id"]) in args.ids)]
 
-    # longest rows first, from the durations of the last run
+    # longest rows first, from the durations of the last run, or else the
+    # rows that run a whole test module
     durations_file = ROOT / "build" / "mutants" / f"{TABLE.stem.replace('mutants', 'durations')}.json"
     durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
-    order = sorted(selected, key=lambda row: -durations.get(row["id"], 1e9))
+    order = sorted(selected, key=lambda row: (-durations.get(row["id"], 1e9), ":" in row["test"]))
 
     verdicts = {}
 
