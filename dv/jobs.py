@@ -7,6 +7,7 @@ jobs.py time FILE STEP BLOCK -- COMMAND...
 import heapq
 import os
 import re
+import select
 import signal
 import subprocess
 import sys
@@ -21,47 +22,44 @@ class Slots:
     slots."""
 
     def __init__(self, jobs):
-        self.lock = threading.Lock()
+        self.cond = threading.Condition()
         self.own_free = True
-        self.read_fd = self.write_fd = None
-        self.local = None
-        auth = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
-        if auth and auth.group(1).startswith("fifo:"):
-            fd = os.open(auth.group(1)[len("fifo:"):], os.O_RDWR)
-            self.read_fd = self.write_fd = fd
-        elif auth and re.fullmatch(r"\d+,\d+", auth.group(1)):
-            read_fd, write_fd = (int(number) for number in auth.group(1).split(","))
-            try:
-                os.fstat(read_fd)
-                os.fstat(write_fd)
-                self.read_fd, self.write_fd = read_fd, write_fd
-            except OSError:
-                pass
-        if self.read_fd is None:
-            self.local = threading.Semaphore(max(jobs, 1) - 1)
+        self.spare = max(jobs, 1) - 1
+        self.fifo = None
+        auth = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if auth:
+            self.fifo = os.open(auth.group(1), os.O_RDWR | os.O_NONBLOCK)
 
     def take(self):
-        with self.lock:
-            if self.own_free:
-                self.own_free = False
-                return None
-        if self.local is not None:
-            self.local.acquire()
-            return b""
+        # the fifo is polled, not read blocking, so that a slot of this
+        # process freed meanwhile is seen, and no token is read at exit
         while True:
-            try:
-                return os.read(self.read_fd, 1)
-            except InterruptedError:
-                continue
+            with self.cond:
+                if self.fifo is None:
+                    while not (self.own_free or self.spare):
+                        self.cond.wait()
+                if self.own_free:
+                    self.own_free = False
+                    return None
+                if self.fifo is None:
+                    self.spare -= 1
+                    return b""
+            readable, _, _ = select.select([self.fifo], [], [], 0.1)
+            if readable:
+                try:
+                    return os.read(self.fifo, 1)
+                except BlockingIOError:
+                    pass
 
     def give(self, token):
-        if token is None:
-            with self.lock:
+        with self.cond:
+            if token is None:
                 self.own_free = True
-        elif self.local is not None:
-            self.local.release()
-        else:
-            os.write(self.write_fd, token)
+            elif self.fifo is None:
+                self.spare += 1
+            else:
+                os.write(self.fifo, token)
+            self.cond.notify_all()
 
 
 class Pool:
@@ -136,16 +134,10 @@ def main():
     if len(sys.argv) < 7 or sys.argv[1] != "time" or sys.argv[5] != "--":
         raise SystemExit("usage: jobs.py time FILE STEP BLOCK -- COMMAND...")
     times, step, block = sys.argv[2:5]
-    # the command keeps make's job slots, so a nested make or runner shares them
-    status, wall, user, system = run_timed(sys.argv[6:], session=False, pass_fds=inherited_fds())
+    status, wall, user, system = run_timed(sys.argv[6:], session=False)
     with open(times, "a") as handle:
         handle.write(f"{step} {block} {wall:.1f} {user:.1f} {system:.1f} {status}\n")
     return status if isinstance(status, int) and 0 <= status < 256 else 1
-
-
-def inherited_fds():
-    auth = re.search(r"--jobserver-auth=(\d+),(\d+)", os.environ.get("MAKEFLAGS", ""))
-    return tuple(int(fd) for fd in auth.groups()) if auth else ()
 
 
 if __name__ == "__main__":
