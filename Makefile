@@ -40,6 +40,13 @@ ci:
 
 ci-steps: $(addprefix ci-,$(CI_STEPS))
 
+# the coverage builds come first, on every job; a failed build is left to
+# the coverage step, which then fails, so that the other steps still run
+.PHONY: ci-build-bc ci-build-rt $(addprefix ci-,$(CI_STEPS))
+$(addprefix ci-,$(CI_STEPS)): | ci-build-bc ci-build-rt
+ci-build-bc: ; -+@$(TIMED) coverage bc -- $(CI_MAKE) coverage-build
+ci-build-rt: ; -+@$(TIMED) coverage rt -- $(CI_MAKE) coverage-rt-build
+
 # each block's share of a step; the remote terminal's share is what its
 # includes add to the step, and the bus controller's is the rest
 CI_MAKE = $(MAKE) --no-print-directory -k
@@ -57,8 +64,8 @@ ci-formal-bc: ; +@$(TIMED) formal bc -- $(CI_MAKE) --output-sync=target $(filter
 ci-formal-rt: ; +@$(TIMED) formal rt -- $(CI_MAKE) --output-sync=target $(CI_RT_FORMAL)
 ci-mutants-bc: ; +@$(TIMED) mutants bc -- $(CI_MAKE) mutants
 ci-mutants-rt: ; +@$(TIMED) mutants rt -- $(CI_MAKE) -o mutants mutants-ci
-ci-coverage-bc: ; +@$(TIMED) coverage bc -- $(CI_MAKE) -o coverage-rt coverage
-ci-coverage-rt: ; +@$(TIMED) coverage rt -- $(CI_MAKE) coverage-rt
+ci-coverage-bc: ; +@$(TIMED) coverage bc -- $(CI_MAKE) -o coverage-rt -o coverage-build coverage
+ci-coverage-rt: ; +@$(TIMED) coverage rt -- $(CI_MAKE) -o coverage-rt-build coverage-rt
 
 # lint: both shipped builds, simulation and synthesis
 lint: lint-sim lint-synth $(RT_LINT_TARGETS)

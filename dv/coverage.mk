@@ -11,15 +11,21 @@ COV_TEST_MAKEFILES := dv/top.mk dv/sched.mk dv/corners.mk
 COV_FIRST = test_sched+$(SCHED_LONG_sched) test_closure test_aperiodic test_retry test_corners \
   test_random test_jitter
 
-.PHONY: coverage coverage-modules
+.PHONY: coverage coverage-build coverage-modules
 
-# every module runs and the report is written, then any failure fails the target
-coverage:
+# the tops are built before any module runs, so that make ci can build them
+# on every job ahead of its other steps
+coverage-build:
 	@mkdir -p $(COV_BUILD)
 	@$(MAKE) --no-print-directory -s $(addprefix -f ,$(COV_TEST_MAKEFILES)) -f dv/coverage.mk \
 	  coverage-modules > $(COV_BUILD)/modules.txt
+	@python3 dv/coverage/run.py --stage build --build $(COV_BUILD) --modules $(COV_BUILD)/modules.txt \
+	  --jobs $(COV_JOBS)
+
+# every module runs and the report is written, then any failure fails the target
+coverage: coverage-build
 	@status=0; \
-	python3 dv/coverage/run.py --build $(COV_BUILD) --modules $(COV_BUILD)/modules.txt \
+	python3 dv/coverage/run.py --stage run --build $(COV_BUILD) --modules $(COV_BUILD)/modules.txt \
 	  --jobs $(COV_JOBS) --seed $(COV_SEED) --first "$(COV_FIRST)" || status=1; \
 	python3 dv/coverage/report.py --build $(COV_BUILD) --modules $(COV_BUILD)/modules.txt \
 	  --exclusions dv/coverage/exclusions.txt --plan doc/testplan.rst --goal $(COV_GOAL) || status=1; \

@@ -14,16 +14,25 @@ def clock(seconds):
 
 
 def times(path):
-    """Steps overlap in time, so their elapsed times do not add up to the run's."""
+    """Steps overlap in time, so their elapsed times do not add up to the run's.
+    A step that ran in parts (the coverage builds ahead of the runs) is summed."""
     rows = [line.split() for line in path.read_text().splitlines() if line.strip()] if path.exists() else []
     if not rows:
         print(f"no step times in {path}")
         return 1
-    rows.sort(key=lambda row: (STEP_ORDER.index(row[0]) if row[0] in STEP_ORDER else len(STEP_ORDER), row[1]))
-    print(f"{'step':<10}{'block':<7}{'elapsed':>9}{'processor':>11}")
+    steps = {}
     for step, block, wall, user, system, status in rows:
+        total = steps.setdefault((step, block), [0.0, 0.0, "0"])
+        total[0] += float(wall)
+        total[1] += float(user) + float(system)
+        if status != "0":
+            total[2] = status
+    print(f"{'step':<10}{'block':<7}{'elapsed':>9}{'processor':>11}")
+    for (step, block), (wall, processor, status) in sorted(
+            steps.items(), key=lambda item: (STEP_ORDER.index(item[0][0]) if item[0][0] in STEP_ORDER
+                                             else len(STEP_ORDER), item[0][1])):
         note = "" if status == "0" else f"  exit {status}"
-        print(f"{step:<10}{block:<7}{clock(float(wall)):>9}{clock(float(user) + float(system)):>11}{note}")
+        print(f"{step:<10}{block:<7}{clock(wall):>9}{clock(processor):>11}{note}")
     return 0
 
 

@@ -175,7 +175,8 @@ def main_all(args):
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     modules = read_modules(args.modules)
-    shutil.rmtree(build_root / "run", ignore_errors=True)
+    if args.stage != "build":
+        shutil.rmtree(build_root / "run", ignore_errors=True)
 
     # one build per testbench top, each in a process of its own; the modules
     # of a top start as soon as its build is done, longest first from the
@@ -184,8 +185,10 @@ def main_all(args):
     durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
     first = args.first.split()
     tops = list(dict.fromkeys((top, filelist) for _, top, filelist in modules))
-    print(f"coverage: building {', '.join(top for top, _ in tops)}, then running {len(modules)} test modules",
-          flush=True)
+    steps = {"build": f"building {', '.join(top for top, _ in tops)}",
+             "run": f"running {len(modules)} test modules",
+             "all": f"building {', '.join(top for top, _ in tops)}, then running {len(modules)} test modules"}
+    print(f"coverage: {steps[args.stage]}", flush=True)
     broken = set()
     results = {}
     usage = {}
@@ -197,23 +200,42 @@ def main_all(args):
         with lock:
             results[module] = outcome
 
+    def submit_runs(top):
+        for order, (module, _, _) in enumerate(m for m in modules if m[1] == top):
+            hint = first.index(module) if module in first else len(first)
+            pool.submit((1, -durations.get(module, 1e9), hint, order), run_module, module, top)
+
+    # the old binary goes first, so that a failed build leaves none to run
     def build_top(top, filelist):
+        (build_root / top / top).unlink(missing_ok=True)
         command = [sys.executable, __file__, "build", top, filelist, str(build_root / top), str(args.jobs)]
         with open(build_root / f"build_{top}.runner.log", "w") as out:
             status, *seconds = run_timed(command, MODULE_TIMEOUT_S, stdout=out, stderr=subprocess.STDOUT)
         with lock:
             usage[f"build {top}"] = seconds
-        if status != 0:
+        if status != 0 or not (build_root / top / top).exists():
             print(f"FAIL: build of {top} ({status}); see {build_root / f'build_{top}.log'}", flush=True)
             broken.add(top)
-            return
-        for order, (module, _, _) in enumerate(m for m in modules if m[1] == top):
-            hint = first.index(module) if module in first else len(first)
-            pool.submit((1, -durations.get(module, 1e9), hint, order), run_module, module, top)
+        elif args.stage == "all":
+            submit_runs(top)
 
     for order, (top, filelist) in enumerate(tops):
-        pool.submit((0, order), build_top, top, filelist)
+        if args.stage != "run":
+            pool.submit((0, order), build_top, top, filelist)
+        elif (build_root / top / top).exists():
+            submit_runs(top)
+        else:
+            print(f"FAIL: {top} is not built", flush=True)
+            broken.add(top)
     pool.join()
+    if args.stage == "build":
+        (build_root / "usage-build.txt").write_text("".join(f"{name} {wall:.1f} {user:.1f} {system:.1f}\n"
+                                                            for name, (wall, user, system) in usage.items()))
+        for top, _ in tops:
+            wall, user, system = usage[f"build {top}"]
+            print(f"{top}: {'FAIL' if top in broken else 'built'} in {wall:.0f} s, "
+                  f"{user + system:.0f} s of processor time")
+        return 1 if broken else 0
     for module, (status, *seconds) in results.items():
         usage[module] = seconds
         durations[module] = round(seconds[0], 1)
@@ -257,6 +279,8 @@ def main():
     parser.add_argument("--test-paths", default="dv/tb:dv/tests:dv/unit")
     parser.add_argument("--build-arg", action="append", default=[], help="further Verilator argument")
     parser.add_argument("--first", default="", help="modules to start first, longest first")
+    parser.add_argument("--stage", choices=["build", "run", "all"], default="all",
+                        help="build the tops, run the modules on tops already built, or both")
     return main_all(parser.parse_args())
 
 
