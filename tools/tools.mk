@@ -6,12 +6,14 @@ IHP_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACRO := RM_IHPSG13_1P_2048x64_c2_bm_bist
 
 SIM_RUN := tools/cocotb-run.sh
+
 # cocotb's libraries for poppy, looked up once a make call rather than once a run
 ifndef COCOTB_POPPY_VPI
 export COCOTB_POPPY_LIBPYTHON := $(shell python3 -m cocotb_tools.config --libpython 2>/dev/null)
 export COCOTB_POPPY_ENTRY := $(shell python3 -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
 export COCOTB_POPPY_VPI := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
 endif
+
 # poppy starts every flop of the design from a random two-state value with this
 SIM_RANDOM_INIT_ARGS = --two-state=random:$(SEED) --two-state-module ep_bc
 
