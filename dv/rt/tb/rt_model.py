@@ -361,6 +361,11 @@ class RtModel:
         return any(isinstance(e, RxWord) and e.bus == msg.bus and e.s - MID_SYNC < time
                    and self.extra_word(msg, e) for e in self.pending)
 
+    def status_pending(self, msg):
+        """A word still to be delivered on the message's bus whose S is at
+        or before Q; without one, the message ends at Q."""
+        return any(isinstance(e, RxWord) and e.bus == msg.bus and e.s <= msg.q for e in self.pending)
+
     def extra_word(self, msg, word):
         if not msg.cmd.broadcast:
             return True
@@ -371,7 +376,7 @@ class RtModel:
         while msg is not None and msg is self.msg:
             if msg.phase == "rx" and time > msg.next_s + DELIVERY + CONTIGUOUS_SLACK:
                 self.finish(WORD_COUNT, msg.next_s - MID_SYNC)
-            elif msg.phase == "status" and time > msg.q + DELIVERY:
+            elif msg.phase == "status" and time > msg.q and not self.status_pending(msg):
                 self.finish(NO_STATUS, msg.q)
             elif (msg.phase == "wait" and time >= self.reply_start(msg)
                   and not self.sync_before(msg, self.reply_start(msg))):
