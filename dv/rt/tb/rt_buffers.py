@@ -143,7 +143,6 @@ class Buffers:
         if mode == CIRCULAR:
             size = 1 << config.ring_log2
             base = config.buffer0 & ~(size - 1)
-            state.ring_pointer %= size
             addresses = [(base + (state.ring_pointer + k) % size) & ADDR_MASK for k in range(count)]
         elif mode == PING_PONG:
             if transmit and config.swap_toggle != state.swap_applied:
@@ -186,7 +185,7 @@ class Buffers:
             return
         if mode == CIRCULAR:
             size = 1 << config.ring_log2
-            total = state.ring_pointer + transfer.count
+            total = state.ring_pointer % size + transfer.count
             state.wrap_count = (state.wrap_count + total // size) & 0xFF
             state.ring_pointer = total % size
         elif mode == PING_PONG and not transfer.transmit:
