@@ -467,6 +467,10 @@ The runs below were made on the block as it stands in this tree.
      - 5 passed; 3010, 3013 and 3015 failed on the design's
        ``EndNeedsCommand_A``, ``OpenBounded_A`` and ``OverlapShort_A``
        assertions, with no mismatch against the model
+   * - ``make rt-soak-<seed>`` for each seed
+     - 4004, 4013 and 4015, 30 rounds each
+     - 411
+     - 3 passed, no mismatch, after the two model fixes listed below
 
 Each case that the random regression finds is kept as a directed test in
 ``test_rt_found``, which ``make test-rt-found`` runs.
@@ -494,6 +498,22 @@ Each case that the random regression finds is kept as a directed test in
        has a bit-count error; the model and the test follow it, and the
        test also runs the activity 40 clocks after the end, where the
        reply is held and sent on time
+   * - an RT-RT receive whose transmitting RT stays silent, and a
+       counter clear or an ``ENABLE`` clear answered about 300 clocks
+       after ``Q``; the block ends the message as ``NO_STATUS`` at ``Q``,
+       where the model ended it a hand-over time later, after the host
+       write
+     - ``test_rt_found.host_write_just_after_the_rtrt_decision_point``
+     - model: it now ends the message at ``Q`` once no word with
+       ``S <= Q`` is still to come
+   * - a circular receive ring shrunk from 32 to 4 words with the
+       pointer at 26, then a receive that ends in a data error; the block
+       leaves the stored pointer at 26, where the model had reduced it to
+       2 at the message start
+     - ``test_rt_found.failed_receive_on_a_shrunk_ring``
+     - model: it now takes the pointer modulo the ring size only where it
+       uses it; a valid receive after that advances from the reduced
+       pointer, in both
 
 ``make test-rt-found`` runs in CI. A transmit mode code logs the data word
 taken at validation in ``second`` even when its reply is cut, as the
