@@ -610,8 +610,10 @@ reached.
      - its four states fill two bits, and the exclusion format cannot name
        the line
    * - ``ep_rt_msg_end.sv``, a second end queued behind one not yet taken
-     - reached only by ``seven_ends_under_log_restarts``, which fails on the
-       block and runs outside CI (``make test-rt-closure-open``)
+     - reached by ``seven_ends_under_log_restarts`` only while a stream of
+       ``LOG_BASE`` writes could hold the log writer; since the writer's
+       restart was fixed no test reaches it, which is why mutant row 2 is
+       waived
    * - ``ep_rt_msg_phase.sv``, a data word that is not contiguous
      - a gap before a data word lets the line go idle, which ends the message
        first; gaps of 20 to 200 clocks were run, and a sync whose first half

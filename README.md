@@ -5,8 +5,8 @@ SG13G2 at one 64 MHz clock. Each block is usable alone.
 
 | Block | Top | File list | State |
 | --- | --- | --- | --- |
-| bus controller | `ep_bc` | `rtl/ep_bc.f` | version 1.0, with the changes listed under "Bus controller changes since 1.0" |
-| remote terminal | `ep_rt` | `rtl/ep_rt.f` | every feature of its specification built and tested at the top level, synthesized once; no layout yet |
+| bus controller | `ep_bc` | `rtl/ep_bc.f` | version 1.1 (changes since 1.0 below) |
+| remote terminal | `ep_rt` | `rtl/ep_rt.f` | version 1.0 |
 
 The units that both blocks use (Manchester encoder, decoder, synchronizer,
 reset and RAM wrappers, AXI4-Lite slave, RAM arbiter) and the word-level types
@@ -79,24 +79,31 @@ against the Python reference model in `dv/tb`.
   descriptor commit, ping-pong state with the host's swap toggle, event log
   ring with overflow count, SLVERR on refused accesses.
 
-### Bus controller changes since 1.0
+### Changes in 1.1
 
 - The shared units moved to `rtl/common/`. The synthesized netlist of 1.0 was
-  proved equivalent to the moved RTL (`make equiv-routed` on that netlist),
-  and synthesis gives the same 30,862 cells.
+  proved equivalent to the moved RTL (`make equiv-routed` on that netlist).
 - The decoder's half-bit grid, held crossing and majority decision moved to
   `ep_mnch_dec_grid`. The decoder before the split was proved equivalent to
   the split RTL (`make equiv-unit`).
 - The decoder flags a Manchester error when the crossing after a late
   mid-bit crossing comes 34 to 48 clocks later, so a bit with no mid-bit
-  crossing followed by an early crossing is no longer taken as good. This
-  changes the logic, so the layout, gate-level and equivalence figures of 1.0
-  below were not measured on it.
+  crossing followed by an early crossing is no longer taken as good.
+- The decoder forms a word's tag from the registered pin time and a
+  registered copy of its upper part less one, so no 64-bit carry chain
+  follows the sync decision. The tag at the outputs is unchanged: the
+  decoder before the change was proved equivalent to the new RTL
+  (`make equiv-unit`).
 - The encoder has a stop input (`stop_i`) that the remote terminal uses. The
   bus controller ties it to 0.
 - A flush while a hold returns an accepted aperiodic head to the queue is
   specified and swept clock by clock
   (`test_aperiodic.flush_swept_across_a_hold_that_returns_the_head`).
+- Synthesis builds for nine tenths of the period and times the netlist at
+  the real clock, so the estimate shows the logic's own margin rather than
+  the area recovery's.
+
+Layout, equivalence and the gate-level runs were repeated on the 1.1 RTL.
 
 ## Remote terminal
 
@@ -187,21 +194,26 @@ multiply driven nets), `test` (the decoder testbench and every top-level
 cocotb test of both blocks on the team's simulator, in parallel, from a random
 initial state with assertions on; it closes with one `N passed, N failed`
 line, which `make ci` prints again last), `formal` (the proofs side by side),
-`mutants-ci` (every row of the bus controller's mutant table and every row of
-the remote terminal's but the three open ones, each against the one test case
-named in its row) and `coverage` (line and branch coverage of both blocks'
-top-level tests on Verilator, against a 90 % goal). On a clean clone with an
-empty `HOME`, `.ci/run` took 43.5 minutes on 6 of the 8 cores of this machine
-and 81.7 minutes on 2 cores before the remote terminal's coverage and 15 of
-its mutant rows joined it (see "Measured results"). The testbench tops switch
-the assertions off at time zero and on once the first reset has been seen, so
-a random start state cannot fire them. The tool commands are kept in `tools/`.
+`mutants-ci` (every row of both blocks' mutant tables, each against the one
+test case named in its row or by its equivalence proof) and `coverage` (line and branch coverage of both blocks'
+top-level tests on Verilator, against a 90 % goal). Every step of both
+blocks takes its jobs from one pool of as many jobs as there are cores, the
+longest first, with the Verilator builds ahead of the rest, and `make ci`
+closes with a table of each step's elapsed and processor time by block
+(`build/ci-times.txt`). The testbench tops switch the assertions off at time
+zero and on once the first reset has been seen, so a random start state
+cannot fire them. The tool commands are kept in `tools/`.
 Further targets, all outside CI:
 
 | Target | What it runs |
 | --- | --- |
 | `make synth` | synthesis of the whole bus controller for IHP SG13G2, slow corner, with the RAM macro |
 | `make synth-rt` | the same for the remote terminal |
+| `make synth-rt-paths` | the five latest paths of the remote terminal and of each of its units, from the netlist of `make synth-rt` |
+| `make pnr-rt` | synthesis, then layout of the whole remote terminal from `syn/rt_config.mk` and `syn/ep_rt.sdc`, its sign-off figures, and the routed netlist's equivalence with the RTL |
+| `make equiv-synth-rt` | equivalence of the remote terminal's synthesized netlist with the RTL |
+| `make gate-rt` | the reset-from-X check and one receive and one transmit message on the remote terminal's synthesized netlist |
+| `make rt-soak` | the remote terminal's random regression on many seeds (`SOAK_SEEDS`, `SOAK_FIRST`, `SOAK_ROUNDS`) |
 | `make pnr` | synthesis, then layout of the whole bus controller with the stock OpenROAD flow from `syn/config.mk` and `syn/ep_bc.sdc`; prints the sign-off figures, fails on any unmet criterion and then checks the routed netlist's equivalence with the RTL |
 | `make equiv-synth` | equivalence of the bus controller's synthesized netlist with the RTL |
 | `make equiv-routed ROUTED_NETLIST=FILE` | equivalence of a bus controller netlist (the layout's, or an earlier synthesis) with the RTL |
@@ -214,8 +226,9 @@ Further targets, all outside CI:
 | `make coverage-rt` | the remote terminal's share of `make coverage` alone |
 | `make rt-illegal-sweep` | every one of the 4,096 illegal-command table bits against the remote terminal's model |
 
-The bus controller has about 31,000 cells after synthesis, fewer than
-40,000, so `make pnr` lays it out whole. A `make pnr` run took about 4
+The bus controller has about 31,000 cells after synthesis and the remote
+terminal about 23,000, fewer than 40,000, so `make pnr` and `make pnr-rt`
+lay each out whole. A `make pnr` run took about 4
 minutes with five layout threads, synthesis and the routed equivalence check
 included. The message RAM wrapper `rtl/common/lib/ep_sram_2048x64.sv`
 instantiates `RM_IHPSG13_1P_2048x64_c2_bm_bist` when `SYNTHESIS` is defined
@@ -225,16 +238,31 @@ and holds a behavioural model otherwise.
 
 ### CI
 
+The 90 minutes of `make ci` on 2 cores are shared out as follows: the bus
+controller 30, the remote terminal 15, and 45 left for the lockstep
+comparator and the time-triggered Ethernet end system.
+
 | Figure | Aim | Measured | Make target |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone with an empty `HOME`, on 6 of the 8 cores (beside the 2-core run) | about 30 minutes on 8 cores | 43.5 minutes, passed: lint, elab and test about 10, the bus controller's coverage the last 16 | `make ci` |
-| the same on 2 cores | within 90 minutes | 81.7 minutes, passed, before the remote terminal's coverage and its command-unit and message-engine mutant rows joined `make ci`; by their processor time they add about 12 minutes there, about 94 in all (estimate) | `make ci` |
+| `.ci/run` on a clean clone with an empty `HOME`, 8 cores, beside other simulation work on the machine | about 20 minutes | 30.8 minutes; 213 passed, 0 failed with 3 listed known failures; every step passed but the remote terminal's mutant row 2, which survived its case and has since been waived | `make ci` |
+| the same on 2 cores | 45 minutes for both blocks (bus controller 30, remote terminal 15) | not measured; the run above used 180 processor-minutes (bus controller 133, remote terminal 47), so at least 90 minutes on 2 cores (bus controller 67, remote terminal 23) | `make ci` |
+
+Processor time of each step in that run, in minutes (`build/ci-times.txt`):
+
+| Step | Bus controller | Remote terminal |
+| --- | --- | --- |
+| lint | 0.1 | 0.1 |
+| elab | 0.0 | 0.0 |
+| test | 40.9 | 14.9 |
+| formal | 8.4 | 0.7 |
+| mutants | 12.1 | 11.5 |
+| coverage, Verilator builds included | 71.8 | 19.7 |
 
 ### Bus controller
 
-Rows marked 1.0 were measured on version 1.0 and not rerun on the changes
-listed above. The layout, gate-level and equivalence rows of 1.0 do not
-cover the decoder's new Manchester-error rule.
+Rows marked 1.0 give the figure that version 1.0's run printed; the tests
+behind them pass in `make ci` on 1.1, and their printed figures were not
+read again.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -248,17 +276,26 @@ cover the decoder's new Manchester-error rule.
 | decoder word errors, 10,000 words in each of the 27 further patterns (every crossing at exactly ±120 ns, and the sender 0.1 % fast and slow) | 0 | 0 in 24 patterns; 117 in `random_sign_transitions`, 48 and 65 in its fast and slow forms | `make jitter`, its patterns run one a process with its seeds |
 | largest peak jitter with no word error in any pattern, 2,000 words a pattern, for information | none | about 116 ns, first failure at 118 ns (the three random-sign transition patterns run at 110 to 118 ns, the others at 118 ns, except three not run) | `make jitter-sweep`, its levels run one a process |
 | decoder and top-level tests of the bus controller | all pass | 149 passed, 0 failed, with 3 listed known failures (`random_sign_transitions` and its fast and slow forms) | `make test` |
-| line and branch coverage of the bus controller's RTL | 90 % | 98.4 % of 1,315 points after the listed exclusions; 143 of 143 test-plan cover points | `make coverage` |
+| line and branch coverage of the bus controller's RTL | 90 % | 98.1 % of 1,317 points after the listed exclusions; 143 of 143 test-plan cover points | `make coverage` |
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
 | mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
 | protocol models | no error, no deadlock | both pass | `make model` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz | no negative slack | 30,862 cells (5,710 flops), area 994,007 µm² with the RAM macro, met with 0.10 ns by the synthesis estimate of the layout (1.0; the move gives the same cell count) | `make synth` |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 40,797 cells (fill excluded) with the RAM macro, 1,117,916 µm² in a 1,457,531 µm² core (76.7 %), die 1280 × 1220 µm; worst setup slack +3.829 ns slow, +5.379 ns fast; worst hold slack +0.356 ns slow, +0.166 ns fast; 0 router DRC violations, 0 unrouted nets (1.0) | `make pnr` |
-| equivalence, routed netlist against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences (1.0) | `make pnr` (`make equiv-routed`) |
-| equivalence, 1.0's synthesized netlist against the RTL after the move to `rtl/common` | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences | `make equiv-routed ROUTED_NETLIST=FILE` |
-| equivalence, the decoder before the split against the split RTL | proved | equivalent, 155 outputs compared, 0 differences | `make equiv-unit` |
-| synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls, AXI valids and readies known and 0 in reset, one write and one read served after reset (1.0) | `make gate` (`gate-reset`) |
-| one BC-RT message on the synthesized netlist | passes | passes: a 4-word BC-RT at offset 0, start deviation 0 clocks, checked against the model (1.0) | `make gate` (`gate-bc-rt`) |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,010 cells (5,736 flops), area 997,098 µm² with the RAM macro, met with 1.78 ns by the synthesis estimate at 64 MHz | `make synth` |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 40,851 cells (fill excluded) with the RAM macro, 1,120,272 µm² in a 1,457,531 µm² core (76.9 %), die 1280 × 1220 µm; worst setup slack +5.254 ns slow, +5.685 ns fast; worst hold slack +0.327 ns slow, +0.108 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
+| equivalence, routed and synthesized netlists against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr` (`make equiv-routed`), `make equiv-synth` |
+| equivalence, the decoder before the split against the split RTL, and the decoder before the tag change against the new RTL | proved | equivalent, 155 outputs compared, 0 differences, in each | `make equiv-unit` |
+| synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls (checked over 616 cycles), AXI valids and readies known and 0 in reset (614 cycles), one write and one read served after reset | `make gate` (`gate-reset`) |
+| one BC-RT message on the synthesized netlist | passes | passes: a 4-word BC-RT at offset 0, start deviation 0 clocks, checked against the model | `make gate` (`gate-bc-rt`) |
+
+The five latest paths of `make synth` at the slow corner:
+
+| Slack | Start | End |
+| --- | --- | --- |
+| 1.78 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[21]` |
+| 1.88 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[23]` |
+| 1.90 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[24]` |
+| 1.91 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[17]` |
+| 2.18 ns | `chip_time_i[1]` | `u_sched.u_timer.start_reached_q` |
 
 ### Remote terminal
 
@@ -268,13 +305,30 @@ cover the decoder's new Manchester-error rule.
 | clocks from a superseding command word leaving the decoder to idle pins on the other bus, 70 cases | at most two | worst 1 clock | `make test-rt-supersede` |
 | RT-RT decision, transmitting RT's status at `Q` and at `Q + 1`, `RTRT_TIMEOUT` 256 to 8191 | exact to one clock | exact in 12 cases | `make test-rt-rtrt` |
 | word errors of RT words with every zero crossing moved by up to ±120 ns | 0 | 0 in 1,188 words | `make test-rt-jitter` |
-| top-level tests of the remote terminal | all pass | 55 passed, 0 failed in 14 modules | `make test` |
+| top-level tests of the remote terminal, with the random regression on three seeds | all pass | 66 passed, 0 failed in 17 modules | `make test` |
+| constrained-random regression against the model, three seeds of 20 rounds | no mismatch | 223 messages, 0 mismatches | `make test-rt-random` |
+| the same, many seeds outside CI | no mismatch | seeds 4000 to 4015 of 30 rounds on the final RTL: 2,194 messages, 13 seeds clean, 3 seeds with 11 mismatches, all three traced to the model (an RT-RT receive ended at `Q` rather than a delivery time later, and a ring pointer cut at a message start), fixed, and those three seeds rerun clean (411 messages); the other 13 were not rerun with the fixed model | `make rt-soak` |
 | illegal-command table, all 4,096 bits against the model | all pass | 8 of 8 shares of 512 bits passed | `make rt-illegal-sweep` |
 | buffer ownership model (one subaddress, two buffers of two words, four messages) | no error, no deadlock | passes, 49,377 states; four rejected rules each give their counterexample | `make model` |
 | buffer manager ownership and lock response, at two subaddresses and up to three words | proved | 7 properties proved by k-induction (depth 8), cover reached, SVA twins pass on the simulator | `make formal` |
-| mutants, 30 rows | every one killed, at most two waived | 25 killed, 2 waived (2, 18), 3 open (13, 26, 28) | `make mutants-rt` |
-| line and branch coverage of `rtl/rt` | 90 % | 98.5 % of 607 points after the listed exclusions (`rtl/common` 93.4 % of 347, reported apart); 155 of 155 test-plan cover points | `make coverage-rt` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz | no negative slack | 23,042 cells (4,277 flops), area 869,544 µm² with the RAM macro (491,634 µm²), met with 0.02 ns by the synthesis estimate; worst path in the common decoder's tag | `make synth-rt` |
+| one transmitter at a time, none on a shut-down bus, both buses idle within two clocks of a supersede strobe, one end record for every validated command, each end within 45,343 clocks of the message's last event | proved | 6 properties proved by k-induction (depth 4) on the command unit, message engine and both encoders with the product's widths; SVA twins pass under random traffic on both buses | `make formal` (`formal-rt_msg`, `formal-sva`) |
+| mutants, 30 rows | every one killed, at most two waived | 27 killed, each by the one test case its row names, 2 proved equivalent on harnesses of their own (13, 18), 1 waived (2); all 30 in CI | `make mutants-rt` |
+| line and branch coverage of `rtl/rt` | 90 % | 99.0 % of 608 points after the listed exclusions (`rtl/common` 93.4 % of 349, reported apart); 155 of 155 test-plan cover points | `make coverage-rt` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 22,973 cells (4,337 flops), area 871,926 µm² with the RAM macro, met with 2.04 ns by the synthesis estimate at 64 MHz | `make synth-rt` |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 29,815 cells (fill excluded) with the RAM macro, 961,347 µm² in a 1,227,569 µm² core (78.3 %), die 1160 × 1140 µm; worst setup slack +5.287 ns slow, +5.703 ns fast (both `s_axi_wvalid_i` to `s_axi_awready_o`); worst hold slack +0.385 ns slow, +0.116 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-rt` |
+| equivalence, routed and synthesized netlists against RTL | proved | equivalent, 49 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr-rt`, `make equiv-synth-rt` |
+| synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls (checked over 616 cycles), `irq_o`, `sync_o` and the AXI valids and readies known (614 cycles), one write and one read served after reset | `make gate-rt` (`gate-rt-reset`) |
+| one receive and one transmit message on the synthesized netlist | passes | passes: a 4-word receive on bus A and a 4-word transmit on bus B, checked against the model | `make gate-rt` (`gate-rt-message`) |
+
+The five latest paths of `make synth-rt` at the slow corner:
+
+| Slack | Start | End |
+| --- | --- | --- |
+| 2.04 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[54]` |
+| 2.15 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[53]` |
+| 2.18 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[63]` |
+| 2.22 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[62]` |
+| 2.36 ns | `u_cmd.cmd_valid_q` | `u_msg.u_timer.count_q[14]` |
 
 ## Known issues
 
@@ -282,7 +336,7 @@ cover the decoder's new Manchester-error rule.
 
 | Issue | Reason |
 | --- | --- |
-| `make ci` took 43.5 minutes on 6 cores, past the half-hour aim, and an estimated 94 minutes on 2 cores (81.7 measured before the remote terminal's coverage and 15 of its mutant rows joined), past the 90-minute aim | the bus controller's coverage run ends with one case (`test_sched.large_minor_period_with_a_start_near_the_frame_end`) that takes about 15 minutes under Verilator, where cocotb drives every clock of its two minor frames of 2^24 clocks; the remote terminal added 14 test modules, 27 mutant rows and its coverage. Each mutant row now runs one test case, the formal proofs run side by side and the long modules start first |
+| `make ci` is far over its share on 2 cores: 180 processor-minutes for both blocks (at least 90 minutes on 2 cores, against 45), and 30.8 minutes on 8 cores against an aim of about 20 | the time is simulation: the team's simulator runs the bus controller testbench at about 18 µs a clock while cocotb is loaded, against about 2 µs without it, even when Python sleeps; the Verilator coverage build runs at about 51 to 57 µs a clock, a quarter of it in assertion-control queries; the longest single runs are `test_sched.large_minor_period_with_a_start_near_the_frame_end` (16.8 million clocks, about 7 processor-minutes on the simulator and 17 under Verilator), the decoder testbench, `test_aperiodic` and `test_closure`. One job pool, long jobs first, one clock timer per wait and cheaper pin sampling were tried; they change the schedule more than the processor time. Next steps: a Verilator build with the testbench's own clock (`--timing`, about 15 % off the bus controller's coverage in a probe), the model's fast path compiled for speed rather than size, an assertion enable without run-time assertion control, and the reason for the simulator's per-clock cost under cocotb found |
 | The decoder loses words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs: 117 of 10,000 in `random_sign_transitions`, 48 and 65 with the sender 0.1 % fast and slow (all three in `dv/known_failures.txt`), so `make jitter` fails; the jitter sweep's clean level is about 116 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock, and a chain of them needs a decision that waits for several crossings. Of the 117 lost words of `random_sign_transitions`, 95 carry a Manchester flag (with parity or bit-count flags in 42) and 22 are marked not contiguous with right data; none is missing, extra or valid with wrong data, and the offset forms show the same. The Manchester-error rule for a late mid-bit crossing lost 12 more words at the limit (105 before), because at exactly ±120 ns a valid word and a word with no mid-bit crossing give the same sampled crossings |
 | Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
 | The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
@@ -294,11 +348,10 @@ cover the decoder's new Manchester-error rule.
 
 | Issue | Reason |
 | --- | --- |
-| The layout, gate-level and equivalence figures are those of 1.0 | the decoder's Manchester-error rule changed the logic after them, and `make pnr`, `make gate` and `make equiv-synth` were not rerun |
 | After a flush, a refill and a second flush inside one message, pushes are refused until the owed ends pass | queued entries and flushed entries still owed an end share 32 places, because each owed end needs its descriptor index; the specification states it |
 | Push answers while flushed ends pass the retry engine, and aperiodic start times after them, are checked only against model allowances (64 clocks, then 1 to 16 clocks for each end) | the specification gives no figure for the time a flushed end takes; 30 to 40 clocks and then 12 for each end were seen |
 | A flush while a hold returns an accepted head spares the head up to 10 clocks after its last fit; the model follows the block within 32 clocks | the specification states that a flush before the head is back in the queue spares it, but gives no figure for the time the return takes |
-| 16 line and branch points of `rtl/` are not reached: 12 in the decoder (the held crossing, the offset clamps and words beyond the jitter limit, which only the decoder testbench drives), `failures` at 0xFFFF (65,535 faults), the frame time at its maximum (2^24 clocks without a tick), an attempt ending with a RAM access pending (a fail-safe trip in a data read) and a sequencer event held back by a full log queue (no stimulus found) | `doc/testplan.rst` lists each point with its reason; the decoder's new `mid_missed` branch was not looked at |
+| 25 line and branch points of `rtl/` are not reached in `make coverage` (98.1 % of 1,317): 20 in the decoder (the held crossing, the late mid-bit and deferred-start paths, the offset clamps and words beyond the jitter limit, which only the decoder testbench drives), the encoder's stop branch (the bus controller ties `stop_i` to 0), `failures` at 0xFFFF (65,535 faults), the frame time at its maximum (2^24 clocks without a tick), an attempt ending with a RAM access pending (a fail-safe trip in a data read) and a sequencer event held back by a full log queue (no stimulus found) | `doc/testplan.rst` lists each point with its reason; the decoder's `mid_missed` branch is driven by `test_dec.manchester_error_before_early_crossing` on the decoder testbench, which the coverage run does not include, and that test fails on a copy with the branch tied off |
 | The exclusions of retry, sequencer and lookahead points added with the closure tests rest on reading the RTL | no formal proof was run for them |
 | Mutants 21 and 32 are waived, not proved | their equivalence proofs on the whole sequencer (25 minutes) and the whole decoder (15 minutes) did not finish |
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or armed ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
@@ -306,26 +359,28 @@ cover the decoder's new Manchester-error rule.
 | The log writer's row contents are proved only to 18 clocks from reset | k-induction does not close over the writer's event queue |
 | The SVA twins in `dv/formal/sim` do not build under Verilator | Verilator refuses property local variables across a repetition in the consequent, so the twins run on the team's simulator only |
 | The layout's GDS has not been checked with the kit's DRC and LVS decks | only the router's DRC was run (detailed routing, and a check of the final layout with fill) |
-| The 0.2 ns hold margin costs about 6,500 hold buffers (about 9 % of cell area) and is not reached at the fast corner (+0.166 ns) | the clock tree's latency spans about 0.16 to 1.03 ns; hold is met at both corners |
+| The 0.2 ns hold margin costs about 6,500 hold buffers (about 9 % of cell area, measured on 1.0) and is not reached at the fast corner (+0.108 ns) | the clock tree's latency spans about 0.16 to 1.03 ns; hold is met at both corners |
 | Gate-level runs are zero-delay and hold none of the RTL's internal assertions, and the gate-level BC-RT test runs one message of 4 words | timing is signed off by the layout's static timing, and the netlist carries no assertions; the simulator runs the netlist about 200 times slower under cocotb, so the 32-message test would take hours |
 | The equivalence check took 10 minutes to find a planted fault in a probe | its budget is 30 minutes |
-| The whole bus controller after the decoder split was not proved equal to 1.0's netlist | three tries ended undecided (no relation found between the registers, then the time budget); the decoder alone was proved equal before and after the split, and the whole block before and after the move |
 
 ### Remote terminal
 
 | Issue | Reason |
 | --- | --- |
-| No layout, gate-level run or netlist equivalence check of `ep_rt` | only synthesis was run; the release steps of the requirements are not built for the remote terminal yet |
-| Synthesis meets 64 MHz by 0.02 ns only, by the estimate, on a path from the common decoder's filter to its 64-bit tag | the bus controller's synthesis puts the same path at 0.10 ns; no layout timing exists for the remote terminal |
-| Mutant rows 13 (`ep_rt_cmd`, the later of two waiting commands served first), 26 and 28 (`ep_rt_msg_xfer`, the withdrawal of a start not yet sent) survive every test and stay out of CI | the tests written for them (`test_rt_meet`) do not reach the changed lines; both waivers are used (rows 2 and 18, with reasons in `dv/mutants/rt_waived.tsv`) |
-| 9 line and branch points of `rtl/rt` are not reached: a default of the command unit's state (unreachable, but its line text also matches a reached default, so the exclusion format cannot name it), host reads across the end of a receive, a superseding command during an illegal message, `ENABLE` cleared between decode and hand-over, two ends within a few clocks, a data word not contiguous before the gap timer ends the message, a transmitting RT's status between the limit and the decision, a timer armed after its target, and a start withdrawn while the previous end is applied | the stimuli were read from the RTL and have not been written as tests; the last is the path of open mutant rows 26 and 28 |
+| Six line and branch points of `rtl/rt` are not reached: the command unit's state default, an end waiting for its last RAM write, a start withdrawn while the previous end is applied, a data word that is not contiguous, a transmitting RT's status sync after `Q`, and a second end queued behind one not yet taken | `doc/rt/testplan.rst` gives each point, the sweeps tried for it and why they did not reach it; the state default cannot be named by the exclusion format |
+| The proofs of mutant rows 13 and 18 rest on assumptions read from the RTL: at most one word a bus in 64 clocks, a RAM grant within four clocks with read data two clocks later, and for row 18 that the register is read only in the transmit phase | those neighbour rules are not proved; the proofs fail when the assumptions are loosened, so they are not vacuous |
+| The message engine proof assumes the decoders' and the RAM arbiter's rules, observes end records where the engine pushes them and leaves out the rule that no transmission starts on a line another sender occupies; its end bound limits the time between two events of a message, not a whole message | the decoder has no proof; the start rule is checked by the testbench's pin assertions only; 27 lemmas name internal registers of `ep_rt_cmd`, `ep_rt_msg` and `ep_mnch_enc` and must follow their changes |
+| The random regression keeps host actions out of the windows where the specification leaves the order free, compares nothing before a mid-traffic reset, supersedes only messages without faults, and has no fail-safe trip or jitter in its mix | those windows and cases are covered by the directed tests only |
 | The formal proof of the buffer manager runs at two subaddresses and up to three words, and the `LOCK` rule is proved for ping-pong descriptors only | the proof needs 18 lemmas on internal registers; single and circular modes are covered by simulation only |
 | `CurrentNotWritten_A` in `ep_rt_buf` holds by construction | the invariant it names is covered by the formal proof and the model's check of every locked read |
 | The tests keep meetings of words on the two buses away from the decoder's delivery time, except in `test_rt_meet` | a decoder delivers the last word on a line about 64 clocks earlier than a word that another word follows, and the specification does not state the delivery time |
 | For a reply cut by a superseding command or `ENABLE`, the log entry's status, word count and data address are not compared with the model | the model does not predict how much of a cut reply reached the pins |
-| Not tested: counter saturation, a `LOG_RD_INDEX` write racing an append, a `LOG_BASE` or `LOG_SIZE` write while an entry is written, the exact cycle at which `irq_o` rises, a counter clear in the same cycle as a counted end | no test was written for them |
-| The random buffer test keeps host actions away from the moments where the specification leaves the order free, and the swap sweep does not pin the clock at which the block decides | those windows (128 clocks after a command word) are covered only by the sweeps |
+| Not tested: counter saturation, a `LOG_RD_INDEX` write racing an append, the exact cycle at which `irq_o` rises, a counter clear in the same cycle as a counted end | no test was written for them |
 | The log's data address is right only if the buffer manager answers a start before the first data word arrives, about 1,280 clocks later | an assertion checks it; the RAM arbiter bounds the buffer manager's wait, but no test loads the RAM to that limit |
-| The buffer manager keeps the state of all 64 descriptors in about 1,000 flops, although subaddresses 0 and 31 are never used | the flops were kept regular; removing them is left for the area work of the layout |
-| The remote terminal's log writer, RAM window and register block repeat runs of about 20 to 50 lines of the bus controller's (`ep_host_log`, `ep_host_ramport`, `ep_host_regs`) | those units read the bus controller's package and entry format, so they could not be reused as they are; a common log-ring unit is left for later |
-| Tests run on seed 1 in CI; seeds 2, 3 and 7 were run on some modules only | a seed sweep of the remote terminal's tests was not run |
+| The buffer manager keeps the state of all 64 descriptors in about 1,000 flops, although subaddresses 0 and 31 are never used | the flops were kept regular |
+| The remote terminal's log writer, RAM window and register block repeat runs of about 20 to 50 lines of the bus controller's (`ep_host_log`, `ep_host_ramport`, `ep_host_regs`), and `tb_gate_rt_reset.sv` repeats about 58 lines of `tb_gate_reset.sv` | those units read the bus controller's package and entry format, so they could not be reused as they are |
+| The layout's GDS has not been checked with the kit's DRC and LVS decks, and the fast-corner hold slack (+0.116 ns) is below the layout's 0.2 ns hold repair margin | only the router's DRC was run; hold is met at both corners |
+| Gate-level runs are zero-delay, and the gate-level message test runs one 4-word receive and one 4-word transmit | timing is signed off by the layout's static timing; the netlist run took about 8 minutes for those two messages |
+| The equivalence check can end undecided on a real fault: an AND swapped for an OR in the routed netlist gave no answer after 177 s in a probe, where an inverted output was found in 140 s | an undecided check fails `make pnr-rt`, so such a fault cannot pass, but the checker does not name it |
+| The AXI slave's ready outputs depend on the valid inputs in the same cycle, so the fast corner's latest path runs from `s_axi_wvalid_i` to `s_axi_awready_o` | AXI4-Lite allows it and it meets timing, but the port budget of that path is shared with the master |
+| Tests run on seed 1 in CI; the random regression runs three seeds | a seed sweep of the directed tests was not run |
