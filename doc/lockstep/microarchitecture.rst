@@ -1,0 +1,348 @@
+Lockstep comparator microarchitecture
+=====================================
+
+``ep_lockstep`` has one clock domain. ``rst_ni`` passes the common reset
+synchronizer (``ep_rst_sync``) and every unit is reset by its output. The
+types and constants are in ``ep_lockstep_pkg``, the register offsets in the
+same package, and the host port reuses the common AXI4-Lite slave
+(``ep_host_axi``) with its RAM window refused.
+
+Dataflow
+--------
+
+The checkpoint controller, the fetch path, the data path and the top build
+core A's input vector (``core_in_t``) in every clock. The input replay
+delays that vector by ``Stagger`` flops to form core B's vector. Core A's
+and core B's output vectors (``core_out_t``) go to the comparator, which
+delays core A's by ``Stagger`` flops and compares. Only core A's requests
+reach the fetch and data paths, and only they reach the system.
+
+============== ========================= ============================================
+Unit           Module                    Parts of core A's input vector it drives
+============== ========================= ============================================
+top            ``ep_lockstep``           ``irq`` (``irq_i`` registered once)
+checkpoint     ``ep_lockstep_ckpt``      ``rst_n``, ``halt_req``, ``state_addr``,
+                                         ``state_we``, ``state_wdata``
+fetch path     ``ep_lockstep_fetch``     ``instr_gnt``, ``instr_rvalid``,
+                                         ``instr_rdata``, ``instr_err``
+data path      ``ep_lockstep_data``      ``data_gnt``, ``data_rvalid``,
+                                         ``data_rdata``, ``data_err``
+============== ========================= ============================================
+
+Grants are combinational from core A's request and registered state. The
+fetch response is combinational from ``sys_instr_rvalid_i``. Every other
+field is registered.
+
+Input replay
+------------
+
+``ep_lockstep_replay`` (``Stagger``) is a chain of ``Stagger`` registers of
+``core_in_t`` reset to all zeros, which is a core in reset with every other
+input low.
+
+============ ===== ============= ==============================
+Port         Dir   Type          Meaning
+============ ===== ============= ==============================
+``a_i``      in    ``core_in_t`` core A's vector
+``b_o``      out   ``core_in_t`` core B's vector, ``Stagger`` later
+============ ===== ============= ==============================
+
+Comparator
+----------
+
+``ep_lockstep_compare`` (``Stagger``) delays core A's output vector and the
+enable by ``Stagger`` flops, so that both line up with core B's output of the
+same clock. Stage 1 registers the difference vector and the delayed enable.
+Stage 2 registers the group flags and the lowest differing bit. A difference
+that core B drives in clock ``t`` is on ``mismatch_o`` in clock ``t + 2``.
+``checked_o`` is high in clock ``t + 2`` when core B's value of clock ``t``
+was compared and equal in all 137 bits.
+
+The self-test injector inverts bit ``selftest_bit_i`` of core B's vector at
+the comparator's input in the first clock after ``selftest_go_i`` in which
+the delayed enable is high, and gives up after 256 clocks. Two clocks later
+it inspects the stage 2 result. A difference in exactly the injected bit
+is a pass. In report mode it is withheld from ``mismatch_o``. In mismatch
+mode it is passed on with ``selftest`` set.
+
+====================== ===== ================ ==================================
+Port                   Dir   Type             Meaning
+====================== ===== ================ ==================================
+``a_out_i``            in    ``core_out_t``   core A's outputs
+``b_out_i``            in    ``core_out_t``   core B's outputs
+``enable_i``           in    logic            comparison enable, core A timeline
+``selftest_go_i``      in    logic            one-clock start
+``selftest_bit_i``     in    8 bits           bit to invert
+``selftest_real_i``    in    logic            mismatch mode
+``selftest_busy_o``    out   logic
+``selftest_done_o``    out   logic            one clock, with the result
+``selftest_passed_o``  out   logic
+``selftest_reported_o`` out  logic            a difference was seen
+``selftest_group_o``   out   ``group_e``      group of the difference seen
+``selftest_seen_o``    out   8 bits           lowest bit seen
+``mismatch_o``         out   ``mismatch_t``   report, one clock per differing clock
+``checked_o``          out   logic            equal verdict, see above
+====================== ===== ================ ==================================
+
+Fetch path
+----------
+
+``ep_lockstep_fetch`` has a one-entry register slice toward the system
+instruction port and an in-order queue of two outstanding entries, each a
+system fetch or a refused device fetch. The slice takes a request when it
+is empty or the system grants in the same clock, so the port takes one
+request per clock. A response is given to core A only from the head of the
+queue: the system's response combinationally, or a refused fetch's error
+from a flop.
+
+=================== ===== ======================= =====================================
+Port                Dir   Type                    Meaning
+=================== ===== ======================= =====================================
+``core_*``          \-                            core A's fetch port
+``sys_*``           \-                            system instruction port
+``regions_i``       in    ``region_t [4]``        device regions
+``grant_enable_i``  in    logic                   new grants allowed
+``drop_i``          in    logic                   responses not passed to core A
+``quiet_o``         out   logic                   slice empty, nothing outstanding
+=================== ===== ======================= =====================================
+
+Data path
+---------
+
+``ep_lockstep_data`` decodes the region of core A's request, grants loads
+into a one-entry slice toward the system data port, grants stores into the
+store buffer, holds device loads for their verdict and keeps an in-order
+queue of two outstanding entries (system load, local store response). A
+normal load's grant is also a forwarding look-up in the store buffer. The
+load's response merges the forwarded bytes over ``sys_data_rdata_i`` and is
+registered, so core A sees it in the clock after the system's.
+
+The device load hold records the clock in which a device load is first
+presented and compares core A's request with the recorded one in every
+clock. The load is granted in the first clock, ``Stagger + 2`` or more clocks
+after the first, with ``checked_i`` high, no ``mismatch_i``, the request
+unchanged, the halt request low, the store buffer empty and grants enabled.
+With stores buffered, ``device_ckpt_req_o`` asks for a checkpoint and the
+load stays ungranted.
+
+In ``drain_i`` the slice takes the store buffer's drain writes instead of
+core A's requests, and system responses go to the store buffer.
+
+======================= ===== ===================== =======================================
+Port                    Dir   Type                  Meaning
+======================= ===== ===================== =======================================
+``core_*``              \-                          core A's data port
+``sys_*``               \-                          system data port
+``regions_i``           in    ``region_t [4]``      device regions
+``grant_enable_i``      in    logic                 new grants allowed
+``drop_i``              in    logic                 responses not passed to core A
+``halt_req_i``          in    logic                 core A's halt request
+``checked_i``           in    logic                 comparator verdict
+``mismatch_i``          in    ``mismatch_t``        comparator report
+``quiet_o``             out   logic                 slice empty, nothing outstanding
+``device_ckpt_req_o``   out   logic                 level: a device load waits behind stores
+``device_load_o``       out   logic                 one clock: a device load granted
+``push_o``              out   logic                 a store granted
+``push_entry_o``        out   ``store_entry_t``     its word address, bytes, data, device
+                                                    flag (parity left to the buffer)
+``full_i``              in    logic                 buffer full, registered
+``empty_i``             in    logic                 buffer empty, registered
+``lookup_o``            out   logic                 a normal load granted
+``lookup_addr_o``       out   ``word_addr_t``       its word address
+``forward_pop_o``       out   logic                 the oldest look-up's response merged
+``forward_mask_i``      in    4 bits                bytes held for the oldest look-up
+``forward_data_i``      in    ``data_t``            those bytes
+``drain_i``             in    logic                 drain phase
+``drain_req_i``         in    logic                 drain write presented
+``drain_entry_i``       in    ``store_entry_t``     the write
+``drain_gnt_o``         out   logic                 taken into the slice
+``drain_rvalid_o``      out   logic                 drain write answered
+``drain_err_o``         out   logic                 with an error
+======================= ===== ===================== =======================================
+
+Store buffer
+------------
+
+``ep_lockstep_store`` holds 32 entries in flops (``entry_q``), filled from
+entry 0 in program order and always emptied whole, so the entry index is
+the age. A push merges into the youngest entry when it is open (written
+since the last look-up), holds no device store, has the same word address
+and the push is not a device store. Otherwise it takes entry ``count_q``.
+Parity is even over each entry and is written with it.
+
+A look-up registers the word address in the grant clock. In the next clock
+every valid entry is compared and the match vector is registered in a
+queue of two. In the clock after that, ``forward_mask_o`` and
+``forward_data_o`` give, for the oldest queued look-up, each byte from the
+youngest matching entry that enables it. Entries a look-up saw never
+change while it is queued, because the youngest is closed by the look-up and
+entries leave only in a drain or a flush, when no load is outstanding.
+
+``parity_error_o`` is a register updated in every clock with the OR of the
+parity checks of all valid entries. ``highwater_o`` is a register that is
+high while ``count_q`` is ``StoreHighWater`` or more. ``device_o`` is high
+while any valid entry is a device store.
+
+The drain presents entries 0 to ``count_q - 1`` in order, keeps the word
+addresses of the two outstanding writes for the error report, and ends with
+``drain_done_o`` in the clock after the last response, when the buffer is
+emptied. ``flush_i`` empties it at once.
+
+=================== ===== ===================== =========================================
+Port                Dir   Type                  Meaning
+=================== ===== ===================== =========================================
+``push_i``          in    logic                 from the data path
+``push_entry_i``    in    ``store_entry_t``
+``lookup_i``        in    logic
+``lookup_addr_i``   in    ``word_addr_t``
+``forward_pop_i``   in    logic
+``forward_mask_o``  out   4 bits
+``forward_data_o``  out   ``data_t``
+``full_o``          out   logic                 registered
+``empty_o``         out   logic                 registered
+``count_o``         out   6 bits                registered
+``highwater_o``     out   logic                 registered
+``device_o``        out   logic                 a device store is buffered
+``parity_error_o``  out   logic                 registered
+``drain_start_i``   in    logic                 one clock, from the checkpoint controller
+``drain_req_o``     out   logic                 to the data path
+``drain_entry_o``   out   ``store_entry_t``
+``drain_gnt_i``     in    logic
+``drain_rvalid_i``  in    logic
+``drain_err_i``     in    logic
+``drain_done_o``    out   logic                 one clock, buffer now empty
+``drain_error_o``   out   logic                 one clock per errored write
+``drain_error_addr_o`` out ``addr_t``           its byte address
+``flush_i``         in    logic                 empty the buffer
+=================== ===== ===================== =========================================
+
+Checkpoint controller
+---------------------
+
+``ep_lockstep_ckpt`` (``Stagger``, ``StateWords``) runs the phase register
+of the interface specification. Its outputs to core A (``rst_n``,
+``halt_req``, ``state_*``) are registered. It decodes ``grant_enable_o``
+(run and checkpoint phases), ``drop_o`` (rollback and stopping phases),
+``drain_o`` (drain phase) and ``compare_enable_o`` (every phase except
+``RB_QUIESCE`` and ``STOPPING``) from the phase register. A mismatch on
+``mismatch_i`` in clock ``t + 2`` moves the phase in clock ``t + 3`` and
+the event is on ``event_o`` in that clock. It emits at most one event a
+clock.
+
+The two slots are ``ep_lockstep_slots``: ``StateWords`` words of
+``slot_code_t`` (data and a SECDED (39,32) check) for each slot in flops
+(``code_q[slot][word]``), the committed index (``committed_q``) and a valid
+flag, with one write port (encoder), one read port for the restore and one
+for the host window (each a decoder that corrects one bit and flags two).
+
+======================= ===== ===================== ==========================================
+Port                    Dir   Type                  Meaning
+======================= ===== ===================== ==========================================
+``enable_i``            in    logic                 ``CONTROL.ENABLE``
+``start_i``             in    logic                 one clock: an accepted ``ENABLE`` set
+``interval_i``          in    24 bits               stored ``CKPT_INTERVAL``
+``max_rollbacks_i``     in    8 bits
+``reset_hold_i``        in    8 bits                stored, 1 or more
+``halt_timeout_i``      in    16 bits               stored, 16 or more
+``host_ckpt_req_i``     in    logic                 pending host request, level
+``host_ckpt_taken_o``   out   logic                 one clock: a checkpoint started
+``core_rst_n_o``        out   logic                 core A
+``halt_req_o``          out   logic                 core A
+``state_addr_o``        out   ``state_addr_t``      core A
+``state_we_o``          out   logic                 core A
+``state_wdata_o``       out   ``data_t``            core A
+``halted_i``            in    logic                 ``core_halted_i[0]``
+``state_rdata_i``       in    ``data_t``            ``core_state_rdata_i[0]``
+``alert_i``             in    2 bits                ``core_alert_i``
+``mismatch_i``          in    ``mismatch_t``
+``compare_enable_o``    out   logic
+``grant_enable_o``      out   logic
+``drop_o``              out   logic
+``drain_o``             out   logic
+``quiet_i``             in    logic                 both system ports quiet
+``device_ckpt_req_i``   in    logic                 data path
+``device_load_i``       in    logic                 data path
+``highwater_i``         in    logic                 store buffer
+``device_store_i``      in    logic                 store buffer
+``parity_error_i``      in    logic                 store buffer
+``drain_start_o``       out   logic
+``drain_done_i``        in    logic
+``drain_error_i``       in    logic
+``drain_error_addr_i``  in    ``addr_t``
+``flush_o``             out   logic
+``phase_o``             out   ``phase_e``
+``fatal_o``             out   logic                 registered, to the port
+``fatal_cause_o``       out   ``cause_e``
+``slot_valid_o``        out   logic                 a committed slot exists
+``commit_seq_o``        out   32 bits
+``window_index_i``      in    ``state_addr_t``      host read window
+``window_data_o``       out   ``data_t``            corrected word, registered
+``event_valid_o``       out   logic
+``event_o``             out   ``event_t``
+======================= ===== ===================== ==========================================
+
+Host unit
+---------
+
+``ep_lockstep_host`` holds the registers, counters, interrupt causes and
+the 16-entry log in flops. It takes events from the checkpoint controller
+and the self-test result from the comparator. Both can arrive in one clock,
+so a one-entry holding register takes the self-test entry, which is written
+in the next clock. Counters are derived from the events. An ``ENABLE`` set
+is accepted when ``phase_i`` is ``DISABLED`` or ``FATAL`` and ``quiet_i`` is
+high, and is then a one-clock ``start_o``. Entry to the fatal state clears
+``ENABLE``.
+
+======================= ===== ===================== ==========================================
+Port                    Dir   Type                  Meaning
+======================= ===== ===================== ==========================================
+``s_axi_*``             \-                          AXI4-Lite slave
+``time_i``              in    ``time_t``
+``regions_o``           out   ``region_t [4]``
+``enable_o``            out   logic
+``start_o``             out   logic
+``interval_o``          out   24 bits               as stored
+``max_rollbacks_o``     out   8 bits
+``reset_hold_o``        out   8 bits
+``halt_timeout_o``      out   16 bits
+``ckpt_req_o``          out   logic                 pending host request
+``ckpt_taken_i``        in    logic
+``selftest_go_o``       out   logic
+``selftest_bit_o``      out   8 bits
+``selftest_real_o``     out   logic
+``selftest_busy_i``     in    logic
+``selftest_done_i``     in    logic
+``selftest_passed_i``   in    logic
+``selftest_reported_i`` in    logic
+``selftest_group_i``    in    ``group_e``
+``selftest_seen_i``     in    8 bits
+``phase_i``             in    ``phase_e``
+``fatal_i``             in    logic
+``fatal_cause_i``       in    ``cause_e``
+``slot_valid_i``        in    logic
+``commit_seq_i``        in    32 bits
+``quiet_i``             in    logic
+``count_i``             in    6 bits                buffered entries
+``window_index_o``      out   ``state_addr_t``
+``window_data_i``       in    ``data_t``
+``event_valid_i``       in    logic
+``event_i``             in    ``event_t``
+``irq_o``               out   logic                 registered
+======================= ===== ===================== ==========================================
+
+Fault injection points
+----------------------
+
+Tests flip stored bits through these names, relative to the ``ep_lockstep``
+instance. They are part of the design's documented state and keep their
+names.
+
+================================ ============================================
+Name                             State
+================================ ============================================
+``u_ckpt.u_slots.code_q[s][w]``  word ``w`` of slot ``s``, data in bits 31:0
+                                 and the check in bits 38:32
+``u_ckpt.u_slots.committed_q``   index of the committed slot
+``u_store.entry_q[i]``           store buffer entry ``i`` (``store_entry_t``)
+``u_store.count_q``              valid entries
+================================ ============================================
