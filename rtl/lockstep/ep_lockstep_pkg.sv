@@ -259,4 +259,15 @@ package ep_lockstep_pkg;
   localparam int unsigned IrqSelftestBit = 7;
   localparam int unsigned NumIrqCauses = 8;
 
+  // an address in any enabled device region
+  function automatic logic in_device_region(input addr_t addr, input region_t regions[NumRegions]);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned r = 0; r < NumRegions; r++) begin
+      hit |= (regions[r].mask != '0) &&
+             ((addr & regions[r].mask) == (regions[r].base & regions[r].mask));
+    end
+    return hit;
+  endfunction
+
 endpackage
