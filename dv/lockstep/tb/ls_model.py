@@ -9,6 +9,7 @@ test reads the event log and hands the observed entries to replay(), which
 checks each against the rules and the model's state and then applies it.
 """
 
+from collections import Counter
 from dataclasses import dataclass, field
 
 OKAY = 0
@@ -95,6 +96,9 @@ SELFTEST_CAUSE = 6
 ROLLBACK_LIMIT = 7
 SLOT_ERROR = 8
 
+CAUSE_NAMES = {MISMATCH: "MISMATCH", ALERT_A: "ALERT_A", ALERT_B: "ALERT_B", HALT_TIMEOUT_CAUSE: "HALT_TIMEOUT",
+               PARITY: "PARITY", SELFTEST_CAUSE: "SELFTEST", ROLLBACK_LIMIT: "ROLLBACK_LIMIT",
+               SLOT_ERROR: "SLOT_ERROR"}
 ROLLBACK_CAUSES = (MISMATCH, ALERT_A, ALERT_B, HALT_TIMEOUT_CAUSE, PARITY, SELFTEST_CAUSE)
 FATAL_CAUSES = (ROLLBACK_LIMIT, SLOT_ERROR)
 
@@ -369,6 +373,7 @@ class LockstepModel:
     selftest_status_known: bool = True
     checkpoint_pending: bool = False
     last_time: int = 0
+    covers: Counter = field(default_factory=Counter)
 
     def __post_init__(self):
         self.reset()
@@ -504,6 +509,12 @@ class LockstepModel:
             mask |= 0xF << 16
         return value, mask
 
+    def cover(self, name):
+        self.covers[name] += 1
+
+    def missing_covers(self, names):
+        return [name for name in names if not self.covers[name]]
+
     def irq_level(self):
         return self.registers[IRQ_STATUS] & self.registers[IRQ_MASK] != 0
 
@@ -528,6 +539,7 @@ class LockstepModel:
         if self.log_count() >= LOG_DEPTH:
             self.registers[LOG_OVERFLOW] = min(self.registers[LOG_OVERFLOW] + 1, OVERFLOW_MAX)
             self.registers[IRQ_STATUS] |= IRQ_OVERFLOW
+            self.cover("log.overflow")
             return False
         self.log[self.registers[LOG_WR_INDEX] % LOG_DEPTH] = entry
         self.registers[LOG_WR_INDEX] = (self.registers[LOG_WR_INDEX] + 1) & 0x1F
@@ -545,6 +557,7 @@ class LockstepModel:
         self.checkpoint_pending = False
         self.phase = RUN
         self._count(CHECKPOINTS)
+        self.cover("checkpoint")
         self.registers[IRQ_STATUS] |= IRQ_CHECKPOINT
         self._append(LogEntry(EVENT_CHECKPOINT, time, value=self.registers[COMMIT_SEQ]))
 
@@ -565,6 +578,12 @@ class LockstepModel:
             self._count(PARITY_ERRORS)
         if cause not in (MISMATCH, SELFTEST_CAUSE):
             group = bit = 0
+        else:
+            self.cover(f"rollback.group.{GROUP_NAMES[group]}")
+        self.cover(f"rollback.cause.{CAUSE_NAMES.get(cause, cause)}")
+        for flag, name in ((abandoned, "abandoned"), (device_repeat, "device_repeat"), (self.slot is None, "no_slot")):
+            if flag:
+                self.cover(f"rollback.{name}")
         self.registers[IRQ_STATUS] |= IRQ_ROLLBACK
         self._append(LogEntry(EVENT_ROLLBACK, time, cause, group, bit, device_repeat, abandoned,
                               self.slot is None, value=self.registers[COMMIT_SEQ]))
@@ -575,6 +594,7 @@ class LockstepModel:
     def enter_fatal(self, time, cause):
         if cause == SLOT_ERROR:
             self._count(SLOT_UNCORRECTABLE)
+        self.cover(f"fatal.{CAUSE_NAMES.get(cause, cause)}")
         self.fatal = True
         self.fatal_cause = cause
         self.fatal_pending = False
@@ -585,11 +605,13 @@ class LockstepModel:
 
     def drain_error(self, time, address):
         self._count(DRAIN_ERRORS)
+        self.cover("drain.error")
         self.registers[IRQ_STATUS] |= IRQ_DRAIN_ERROR
         self._append(LogEntry(EVENT_DRAIN_ERROR, time, value=address & 0xFFFFFFFC))
 
     def slot_fixed(self, time, word):
         self._count(SLOT_CORRECTED)
+        self.cover("slot.corrected")
         self.registers[IRQ_STATUS] |= IRQ_SLOT_FIXED
         self._append(LogEntry(EVENT_SLOT_FIXED, time, value=word))
 
@@ -610,6 +632,7 @@ class LockstepModel:
         if not armed & SELFTEST_REAL:
             # whether a report-mode self-test also loads LAST_MISMATCH is not specified
             self.last_mismatch_known = not reported and self.last_mismatch_known
+        self.cover("selftest.passed" if passed else "selftest.failed")
         self.registers[IRQ_STATUS] |= IRQ_SELFTEST
         if logged:
             self._append(LogEntry(EVENT_SELFTEST, time, passed=passed, value=bit))
