@@ -6,6 +6,12 @@ proc setting {name} {
   }
   return $::env($name)
 }
+proc optional {name} {
+  if {[info exists ::env($name)]} {
+    return $::env($name)
+  }
+  return ""
+}
 
 set top [setting SYNTH_TOP]
 set out [setting SYNTH_OUT]
@@ -25,7 +31,7 @@ foreach lef [setting SYNTH_LEFS] {
 
 # sources from the block's file list, which names them from its own folder
 set list [setting SYNTH_FILELIST]
-set sources [setting SYNTH_EXTRA_FILES]
+set sources [optional SYNTH_EXTRA_FILES]
 set handle [open $list]
 foreach line [split [read $handle] "\n"] {
   set line [string trim $line]
@@ -35,7 +41,12 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-read_rtl -top $top -include [setting SYNTH_INCLUDE] -blackbox [setting SYNTH_BLACKBOX] {*}$sources
+# a block without a RAM macro names no black box
+set options [list -top $top -include [setting SYNTH_INCLUDE]]
+foreach box [optional SYNTH_BLACKBOX] {
+  lappend options -blackbox $box
+}
+read_rtl {*}$options {*}$sources
 link_design $top
 read_sdc [setting SYNTH_SDC]
 

@@ -91,6 +91,7 @@ UNIT_SYNTH_CMD = gatesyn --top $(UNIT_TOP) --lib $(UNIT_LIB) \
   -I $(UNIT_INCLUDE) -o $(UNIT_DIR)/$(UNIT_TOP).v $(UNIT_FILES)
 UNIT_REF_CMD = gatesyn ref --top $(UNIT_TOP) --lib $(UNIT_LIB) -I $(UNIT_INCLUDE) $(UNIT_FILES)
 include tools/rt.mk
+include tools/lockstep.mk
 
 # where the equivalence reference command writes the reference and its findings, in folder $(1)
 EQUIV_REF_OUT = -o $(1)/ref.v --findings $(1)/findings.txt
