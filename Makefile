@@ -14,6 +14,7 @@ include dv/coverage.mk
 include dv/gate.mk
 include syn/equiv.mk
 include dv/rt/rt.mk
+include dv/lockstep/lockstep.mk
 
 RTL_FILES := rtl/ep_bc.f
 SRAM_STUB := syn/sram_macro_stub.v

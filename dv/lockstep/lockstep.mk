@@ -1,0 +1,29 @@
+# lockstep comparator lint, elaboration and synthesis, included from the repository root
+
+LS_FILES := rtl/ep_lockstep.f
+LS_TOP := ep_lockstep
+LS_VLT := rtl/lint/ep_lockstep.vlt
+
+LS_LINT_TARGETS := lint-lockstep
+LS_ELAB_TARGETS := elab-lockstep
+
+.PHONY: lint-lockstep lint-lockstep-sim lint-lockstep-synth elab-lockstep synth-lockstep
+
+lint-lockstep: lint-lockstep-sim lint-lockstep-synth
+
+lint-lockstep-sim:
+	verilator --lint-only -Wall -Irtl/common/pkg $(LS_VLT) -F $(LS_FILES) --top-module $(LS_TOP)
+	slang -Irtl/common/pkg -F $(LS_FILES) --top $(LS_TOP) -Werror=default --quiet
+
+lint-lockstep-synth:
+	verilator --lint-only -Wall -DSYNTHESIS -Irtl/common/pkg $(LS_VLT) -F $(LS_FILES) --top-module $(LS_TOP)
+	slang -DSYNTHESIS -Irtl/common/pkg -F $(LS_FILES) --top $(LS_TOP) -Werror=default --quiet
+
+elab-lockstep:
+	$(LS_ELAB_CMD)
+
+# at 100 MHz at the slow corner, from syn/ep_lockstep.sdc
+synth-lockstep:
+	mkdir -p $(LS_SYNTH_DIR)
+	$(LS_SYNTH_CMD) > $(LS_SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(LS_SYNTH_DIR)/synth.log; exit 1; }
+	@grep -e '$(SYNTH_SUMMARY_PATTERN)' $(LS_SYNTH_DIR)/synth.log || { echo "no synthesis summary"; exit 1; }
