@@ -32,7 +32,6 @@ module ep_lockstep_ckpt
     input  logic                             device_load_i,
     input  logic                             highwater_i,
     input  logic                             device_store_i,
-    input  logic                             empty_i,
     input  logic                             parity_error_i,
     output logic                             drain_start_o,
     input  logic                             drain_done_i,
@@ -123,13 +122,10 @@ module ep_lockstep_ckpt
   logic [IntervalW-1:0] timer_d;
   logic interval_q;
   logic interval_d;
-  logic settled_q;
   logic trigger;
 
-  // buffer flags are registered after the buffer's count, so they can still
-  // show drained entries in the first run clock after a commit
-  assign trigger = interval_q || host_ckpt_req_i || device_load_i ||
-      (settled_q && (highwater_i || device_store_i || device_ckpt_req_i));
+  assign trigger = interval_q || host_ckpt_req_i || device_load_i || highwater_i || device_store_i ||
+      device_ckpt_req_i;
 
   // restore and drain
   logic [StateAddrW-1:0] word_q;
@@ -148,9 +144,11 @@ module ep_lockstep_ckpt
 
   // next phase
   logic stop;
+  logic can_stop;
   logic starting;
 
   assign stop = !enable_i;
+  assign can_stop = !(phase_q inside {PHASE_DISABLED, PHASE_FATAL, PHASE_CKPT_DRAIN, PHASE_STOPPING});
   assign starting = start_i && (phase_q inside {PHASE_DISABLED, PHASE_FATAL});
 
   always_comb begin
@@ -162,48 +160,30 @@ module ep_lockstep_ckpt
         end
       end
       PHASE_RUN: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (fault_now) begin
-          phase_d = PHASE_RB_QUIESCE;
-        end else if (trigger) begin
+        if (trigger) begin
           phase_d = PHASE_CKPT_HALT;
         end
       end
       PHASE_CKPT_HALT: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (fault_now || halt_timeout) begin
+        if (halt_timeout) begin
           phase_d = PHASE_RB_QUIESCE;
         end else if (halted_i) begin
           phase_d = PHASE_CKPT_READ;
         end
       end
       PHASE_CKPT_READ: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (fault_now) begin
-          phase_d = PHASE_RB_QUIESCE;
-        end else if (state_addr_o == LastWord) begin
+        if (state_addr_o == LastWord) begin
           phase_d = PHASE_CKPT_COMPARE;
         end
       end
       PHASE_CKPT_COMPARE: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (fault_now) begin
-          phase_d = PHASE_RB_QUIESCE;
-        end else if (step_done) begin
+        if (step_done) begin
           phase_d = PHASE_CKPT_PARITY;
         end
       end
       PHASE_CKPT_PARITY: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (fault_now || parity_error_i) begin
+        if (parity_error_i) begin
           phase_d = PHASE_RB_QUIESCE;
-        end else if (empty_i) begin
-          phase_d = PHASE_CKPT_COMMIT;
         end else begin
           phase_d = PHASE_CKPT_DRAIN;
         end
@@ -216,41 +196,27 @@ module ep_lockstep_ckpt
         end
       end
       PHASE_CKPT_COMMIT, PHASE_RB_RELEASE: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (pending_q || fault_kept) begin
-          phase_d = PHASE_RB_QUIESCE;
-        end else begin
-          phase_d = PHASE_RUN;
-        end
+        phase_d = (pending_q || fault_kept) ? PHASE_RB_QUIESCE : PHASE_RUN;
       end
       PHASE_RB_QUIESCE: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (step_done && quiet_i) begin
+        if (step_done && quiet_i) begin
           phase_d = limit_q ? PHASE_FATAL : PHASE_RB_RESET;
         end
       end
       PHASE_RB_RESET: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (step_done) begin
+        if (step_done) begin
           phase_d = PHASE_RB_HALT;
         end
       end
       PHASE_RB_HALT: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (halt_timeout) begin
+        if (halt_timeout) begin
           phase_d = PHASE_RB_QUIESCE;
         end else if (halted_i) begin
           phase_d = slot_valid ? PHASE_RB_RESTORE : PHASE_RB_RELEASE;
         end
       end
       PHASE_RB_RESTORE: begin
-        if (stop) begin
-          phase_d = PHASE_STOPPING;
-        end else if (restore_error_q) begin
+        if (restore_error_q) begin
           phase_d = PHASE_FATAL;
         end else if (word_q == EndWord) begin
           phase_d = PHASE_RB_RELEASE;
@@ -265,6 +231,15 @@ module ep_lockstep_ckpt
         phase_d = PHASE_DISABLED;
       end
     endcase
+
+    if (fault_now) begin
+      phase_d = PHASE_RB_QUIESCE;
+    end
+
+    // a drain runs on to its commit before a stop
+    if (stop && can_stop) begin
+      phase_d = PHASE_STOPPING;
+    end
   end
 
   logic entering;
@@ -501,7 +476,6 @@ module ep_lockstep_ckpt
       drain_finished_q <= 1'b0;
       drain_start_q <= 1'b0;
       taken_q <= 1'b0;
-      settled_q <= 1'b0;
       timer_q <= '0;
       interval_q <= 1'b0;
       pending_q <= 1'b0;
@@ -531,7 +505,6 @@ module ep_lockstep_ckpt
       drain_finished_q <= drain_done_i && drain_error;
       drain_start_q <= entering && (phase_d == PHASE_CKPT_DRAIN);
       taken_q <= ckpt_start;
-      settled_q <= in_run;
       timer_q <= timer_d;
       interval_q <= interval_d;
       pending_q <= pending_d;

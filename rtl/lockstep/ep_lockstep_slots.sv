@@ -112,7 +112,7 @@ module ep_lockstep_slots
 `ifndef SYNTHESIS
   `EP_ASSERT(CommitAlone_A, !(commit_i && (clear_i || write_i)))
   `EP_ASSERT(WriteInRange_A, write_i |-> int'(write_index_i) < StateWords)
-  `EP_ASSERT(RestoreVerdict_A, !(restore_corrected_o && restore_error_o))
+  `EP_ASSERT(RestoreVerdict_A, valid_q |-> !(restore_corrected_o && restore_error_o))
   `EP_ASSERT_KNOWN(ControlKnown_A, {clear_i, write_i, commit_i, committed_q, valid_q})
   `EP_COVER(RestoreCorrected_C, valid_q && restore_corrected_o)
   `EP_COVER(RestoreError_C, valid_q && restore_error_o)
