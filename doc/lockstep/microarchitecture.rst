@@ -7,6 +7,13 @@ types and constants are in ``ep_lockstep_pkg``, the register offsets in the
 same package, and the host port reuses the common AXI4-Lite slave
 (``ep_host_axi``) with its RAM window refused.
 
+While ``rst_ni`` is low, the top forces both cores' inputs, the system
+request outputs and the AXI ready outputs to their reset values from
+``rst_ni`` itself, because the synchronized reset reaches the units two
+clocks after ``rst_ni`` falls. Core B then enters reset in the same clock as
+core A rather than ``Stagger`` clocks later, and the replay rule holds again
+from the end of reset.
+
 Dataflow
 --------
 
@@ -65,6 +72,27 @@ it inspects the stage 2 result. A difference in exactly the injected bit
 is a pass. In report mode it is withheld from ``mismatch_o``. In mismatch
 mode it is passed on with ``selftest`` set.
 
+Stage 2 takes the injected bit out of the difference again before it looks
+for the first real differing bit, with a tree of two-way choices eight levels
+deep. Any other differing bit is a real mismatch, and so is the injected bit
+itself when core B's own value differs there and the inversion cancels it.
+A real mismatch is reported with ``selftest`` clear and its lowest real bit.
+A self-test passes only when the comparator saw exactly the injected bit and
+no real difference. A ``selftest_bit_i`` of 137 or more inverts no bit, and
+that self-test ends as failed with nothing reported.
+
+The injector waits in the 256 clocks after ``selftest_go_i``. When none of
+them has the delayed enable, ``selftest_done_o`` is high in the next clock
+with ``selftest_passed_o`` and ``selftest_reported_o`` low. Otherwise
+``selftest_done_o`` is high two clocks after the injection, in the clock in
+which a mismatch mode report is on ``mismatch_o``. ``selftest_group_o`` and
+``selftest_seen_o`` give the lowest bit that the comparator saw in the
+injected clock, the injected bit included, and are 0 when it saw none.
+``selftest_busy_o`` is high from the clock after an accepted
+``selftest_go_i`` through the clock of ``selftest_done_o``, and a
+``selftest_go_i`` while it is high is ignored. ``checked_o`` is low in the
+clock that reports on an injection.
+
 ====================== ===== ================ ==================================
 Port                   Dir   Type             Meaning
 ====================== ===== ================ ==================================
@@ -94,6 +122,16 @@ is empty or the system grants in the same clock, so the port takes one
 request per clock. A response is given to core A only from the head of the
 queue: the system's response combinationally, or a refused fetch's error
 from a flop.
+
+A fetch is granted when ``grant_enable_i`` is high, fewer than 2 fetches are
+outstanding and, unless it is refused, the slice can take it. The grant
+therefore follows ``sys_gnt_i`` combinationally. A fetch is outstanding from
+its grant to its response, so a response frees its place in the next clock.
+A refused fetch is answered when it reaches the head of the queue, at the
+earliest in the clock after its grant. While ``drop_i`` is high, responses
+leave the queue without ``core_rvalid_o``. ``core_rdata_o`` and
+``core_err_o`` are 0 whenever ``core_rvalid_o`` is low, so core B never sees
+a value of the system bus outside a response.
 
 =================== ===== ======================= =====================================
 Port                Dir   Type                    Meaning
