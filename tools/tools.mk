@@ -16,6 +16,8 @@ endif
 
 # poppy starts every flop of the design from a random two-state value with this
 SIM_RANDOM_INIT_ARGS = --two-state=random:$(SEED) --two-state-module ep_bc
+# the same random start for the lockstep comparator's top-level runs
+LS_SIM_RANDOM_INIT_ARGS = --two-state=random:$(if $(SEED),$(SEED),1) --two-state-module ep_lockstep
 
 ELAB_CMD = gatesyn lint --top ep_bc --rules chip --no-latches --check-all \
   --ours syn/sram_macro_stub.v --empty-blackboxes \
