@@ -7,8 +7,9 @@ retry engine, the sequencer and the two buses, and the pipeline that captures
 descriptors, accepts messages, commits configuration rows, flips ping-pong
 buffers and updates the bus-health table. Both are kept at the smallest sizes
 at which these requests collide. They are written from the architecture and
-the interface specification, not from the RTL. A third model, at the end of
-this manual, checks the ownership of the remote terminal's ping-pong buffers.
+the interface specification, not from the RTL. A third model checks the
+ownership of the remote terminal's ping-pong buffers, and two more, at the
+end of this manual, the lockstep comparator's ordering and replay rules.
 
 ``make model`` generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it. The target fails when a property fails, a
@@ -337,3 +338,89 @@ Swap at the toggle write (``SWAP_ON_TOGGLE_WRITE``)
    the idle buffer and inverts ``swap_toggle``. The swap must wait for the
    next transmit command. Applied at the write, the state row shows the swap
    applied, and the host refills the buffer the message is still sending.
+
+Lockstep comparator
+-------------------
+
+Two models check the lockstep comparator's ordering and replay rules. Both
+are written from its architecture and interface specification, before its
+RTL.
+
+The protocol model (``ls_protocol.m``) works at the level of whole
+requests. Core A and core B are one core, and a fault makes them diverge. A
+divergence is reported by the comparator at any later step, and a request
+made while the cores diverge is taken as wrong. The program is fixed at the
+smallest form in which the rules meet: a normal store, two device stores to
+one address, a device load and two normal stores to one word, the second of
+which merges. The store buffer holds three entries and asks for a
+checkpoint when full. The model has the checkpoint steps (halt with up to two
+stores after the request, state save, the comparison wait, the parity check,
+the drain and the commit), the rollback with the committed slot or a restart
+when there is none, ``MAX_ROLLBACKS`` at 0 and the fatal state, one
+``ENABLE`` clear and every ``ENABLE`` set, two faults in all (in a core or in
+a buffered entry), and a device that keeps the ordered list of its writes.
+
+It checks that memory and the device equal the image of the committed
+checkpoint whenever no drain is under way, and a prefix of the checkpoint
+being drained while one is, that no unchecked store reaches the system, that
+a device load is issued only with the buffer empty, every earlier store
+drained and an equal verdict, that a device load repeats only after a
+rollback marked ``device_repeat``, that every checkpoint halt and every drain
+ends, and that the program always can finish and commit. The state is
+deadlock-checked. The model runs in under a second with about 61,000 states.
+
+The forwarding model (``ls_forward.m``) is clock by clock. Core A presents
+at most one request a clock to one word of two bytes, stores enter a buffer
+of three entries with the merge rule of the specification, a load's look-up
+address is registered at its grant, its match vector one clock later into a
+queue of two, and the system answers at the earliest a clock after its
+grant, with any grant and response delay. It checks every load's merged
+bytes against the stores granted before it, in about 4,000 states.
+
+Writing the models fixed these rules of the specification: a device load
+waits ungranted behind buffered stores and is withdrawn at the halt; a load
+closes the youngest entry to merging; the match vector is taken in the clock
+after the grant from the entries valid then, not at the response; a mismatch
+during a drain waits for the commit. The models leave out the register
+slices, the comparator's latency, ``rst_ni``, the interval timer, the halt
+timeout, slot errors and normal loads in the protocol model, and a
+buffer entry that changes after the parity check: such a fault is drained
+unseen (listed as a known issue).
+
+Each rejected alternative is a constant that ``make model`` sets once to
+confirm that it still fails.
+
+Merged device stores (``MERGE_DEVICE_STORES``)
+   The two device stores to one address merge into one entry. The device
+   then sees one write, and its list stops being the program's.
+
+Device load ahead of buffered stores (``DEVICE_LOAD_PASSES_STORES``)
+   The device load is granted with the two device stores still buffered, so
+   it reads the device before the stores that precede it.
+
+Device load without its verdict (``DEVICE_LOAD_WITHOUT_VERDICT``)
+   A fault makes the cores diverge before the device load, and the load is
+   issued at once. The device is read by a wrong request.
+
+No withdrawal at the halt (``NO_WITHDRAW_AT_HALT``)
+   The buffer is full and the core's next store waits. A checkpoint halt
+   that the core does not answer until its store is granted never ends.
+
+Drain before the comparison (``DRAIN_BEFORE_COMPARE``)
+   A fault makes the cores diverge before a store. The drain starts before
+   the comparator has checked the last state word and writes the wrong store.
+
+Rollback cuts the drain (``ROLLBACK_CUTS_DRAIN``)
+   A mismatch during a drain starts the rollback at once. Memory then holds
+   half a checkpoint that no slot describes.
+
+Merge after a look-up (``MERGE_AFTER_LOOKUP``)
+   A store that follows a load to the same word merges into the entry the
+   load matched, so the load sees a store granted after it.
+
+Match at the response (``MATCH_AT_RESPONSE``)
+   The match vector is formed when the system answers. A store granted in
+   between is then forwarded to the older load.
+
+Oldest byte wins (``OLDEST_BYTE_WINS``)
+   With two entries for one byte, the older one is forwarded.

@@ -8,11 +8,20 @@ mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 failures=0
 
+# the lockstep protocol model checks for deadlock, the others for their
+# properties only
+deadlock_mode() {
+  case "$1" in
+    ls_protocol*) echo stuttering ;;
+    *) echo off ;;
+  esac
+}
+
 # compile one model and run it, leaving its log beside the binary
 run() {
   local name="$1" source="$2"
   shift 2
-  rumur --quiet --deadlock-detection off "$@" "$source" --output "$build/$name.c"
+  rumur --quiet --deadlock-detection "$(deadlock_mode "$name")" "$@" "$source" --output "$build/$name.c"
   cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
   local status=0
   timeout "$limit" "$build/$name" > "$build/$name.log" 2>&1 || status=$?
@@ -24,7 +33,7 @@ summary() {
 }
 
 # each model must finish with no error and every cover hit
-for model in msg_retry pipeline rt_buffers; do
+for model in msg_retry pipeline rt_buffers ls_protocol ls_forward; do
   status=0
   run "$model" "$here/$model.m" || status=$?
   if [ "$status" -eq 0 ] && grep -q "No error found" "$build/$model.log"; then
@@ -69,6 +78,15 @@ rt_buffers LOCK_DONE_BEFORE_MIRROR a buffer was written while the host reads it
 rt_buffers UNLOCK_FLIP_IN_MESSAGE the current receive buffer was written
 rt_buffers FLIP_WITHOUT_FRESH a torn receive buffer was made current
 rt_buffers SWAP_ON_TOGGLE_WRITE the host wrote the buffer being sent
+ls_protocol MERGE_DEVICE_STORES device writes are a prefix of the checkpoint being drained
+ls_protocol DEVICE_LOAD_PASSES_STORES device load passed an earlier store
+ls_protocol DEVICE_LOAD_WITHOUT_VERDICT device load issued before its comparison
+ls_protocol NO_WITHDRAW_AT_HALT deadlock
+ls_protocol DRAIN_BEFORE_COMPARE an unchecked store reached the system
+ls_protocol ROLLBACK_CUTS_DRAIN memory is the committed image
+ls_forward MERGE_AFTER_LOOKUP a load saw other stores than those granted before it
+ls_forward MATCH_AT_RESPONSE a load saw other stores than those granted before it
+ls_forward OLDEST_BYTE_WINS a load saw other stores than those granted before it
 VARIANTS
 
 if [ "$failures" -ne 0 ]; then
