@@ -322,14 +322,61 @@ Port                    Dir   Type                  Meaning
 Host unit
 ---------
 
-``ep_lockstep_host`` holds the registers, counters, interrupt causes and
-the 16-entry log in flops. It takes events from the checkpoint controller
-and the self-test result from the comparator. Both can arrive in one clock,
-so a one-entry holding register takes the self-test entry, which is written
-in the next clock. Counters are derived from the events. An ``ENABLE`` set
-is accepted when ``phase_i`` is ``DISABLED`` or ``FATAL`` and ``quiet_i`` is
-high, and is then a one-clock ``start_o``. Entry to the fatal state clears
-``ENABLE``.
+``ep_lockstep_host`` (``StateWords``) holds the registers, counters,
+interrupt causes and the 16-entry log in flops, behind ``ep_host_axi``. The
+slave's RAM window is answered at once with an error, so those addresses get
+SLVERR. Register reads and writes complete in the clock the slave presents
+them, except a slot word read, which is answered two clocks later because
+``window_data_i`` is registered in the checkpoint slots. Register writes
+ignore ``wstrb`` and address bits 1:0, as on the bus controller. A read of
+``COMMAND`` returns 0 with OKAY, and every unused offset below 0x300 gets
+SLVERR.
+
+An ``ENABLE`` set is accepted when ``phase_i`` is ``DISABLED`` or ``FATAL``
+and ``quiet_i`` is high, and is then a one-clock ``start_o`` in the clock
+after the write, together with ``enable_o``. Entry to the fatal state (a
+``FATAL`` event) clears ``ENABLE``. An accepted set in the same clock wins,
+because the controller is then in the fatal phase and takes the start. The
+pending checkpoint request is set by ``COMMAND`` bit 0 and cleared only by
+``ckpt_taken_i`` or reset, so it also survives a disable.
+
+Counters and interrupt causes are derived from the events in the clock they
+arrive, whether or not the log has room.
+
+====================== ==================================================
+Counter                Counted for
+====================== ==================================================
+``CHECKPOINTS``        a ``CHECKPOINT`` event
+``ROLLBACKS``          a ``ROLLBACK`` event
+``MISMATCH_*``         a ``ROLLBACK`` event with cause ``MISMATCH`` or
+                       ``SELFTEST``, by its group
+``ALERTS``             a ``ROLLBACK`` event with cause ``ALERT_A`` or
+                       ``ALERT_B``
+``HALT_TIMEOUTS``      a ``ROLLBACK`` event with cause ``HALT_TIMEOUT``
+``SLOT_CORRECTED``     a ``SLOT_FIXED`` event
+``SLOT_UNCORRECTABLE`` a ``FATAL`` event with cause ``SLOT_ERROR``
+``PARITY_ERRORS``      a ``ROLLBACK`` event with cause ``PARITY``
+``DRAIN_ERRORS``       a ``DRAIN_ERROR`` event
+``SELFTESTS``          ``selftest_done_i`` with ``selftest_passed_i`` in
+                       report mode
+====================== ==================================================
+
+``LAST_MISMATCH`` is loaded by a ``ROLLBACK`` event with cause ``MISMATCH``
+or ``SELFTEST``. A report-mode self-test does not load it, and only reset
+clears it.
+
+A ``SELFTEST`` write is ignored with OKAY from the write that sets ``go``
+until ``selftest_done_i``, so ``selftest_bit_o`` and ``selftest_real_o``
+hold the armed test. ``SELFTEST_STATUS`` is cleared when a test starts and
+loaded at ``selftest_done_i``. Every test end, in either mode, writes a
+``SELFTEST`` entry with cause, group and first bit 0 and the armed bit as
+its value.
+
+The log writes up to two entries a clock, both with ``time_i`` of that
+clock. When a checkpoint controller event and a self-test end arrive
+together, the event takes the first free place and the self-test entry the
+next, and an entry that finds no place is dropped and counted. An entry that
+was never written reads 0.
 
 ======================= ===== ===================== ==========================================
 Port                    Dir   Type                  Meaning
