@@ -54,7 +54,6 @@ module ep_lockstep_ckpt
   localparam int unsigned CountW = RollbackLimitW + 1;
   localparam int unsigned MuteW = 3;
   localparam logic [HaltTimeoutW-1:0] CompareWait = HaltTimeoutW'(Stagger + CompareLatency);
-  localparam logic [HaltTimeoutW-1:0] QuietWait = HaltTimeoutW'(1);
   localparam logic [MuteW-1:0] MuteClocks = MuteW'(Stagger + CompareLatency);
   localparam state_addr_t LastWord = StateAddrW'(StateWords - 1);
   localparam state_addr_t EndWord = StateAddrW'(StateWords);
@@ -127,7 +126,9 @@ module ep_lockstep_ckpt
   assign trigger = interval_q || host_ckpt_req_i || device_load_i || highwater_i || device_store_i ||
       device_ckpt_req_i;
 
-  // restore and drain
+  // state port, restore and drain
+  state_addr_t state_addr_d;
+  state_addr_t state_addr_q;
   logic [StateAddrW-1:0] word_q;
   data_t restore_data;
   logic restore_corrected;
@@ -172,7 +173,7 @@ module ep_lockstep_ckpt
         end
       end
       PHASE_CKPT_READ: begin
-        if (state_addr_o == LastWord) begin
+        if (state_addr_q == LastWord) begin
           phase_d = PHASE_CKPT_COMPARE;
         end
       end
@@ -199,7 +200,7 @@ module ep_lockstep_ckpt
         phase_d = (pending_q || fault_kept) ? PHASE_RB_QUIESCE : PHASE_RUN;
       end
       PHASE_RB_QUIESCE: begin
-        if (step_done && quiet_i) begin
+        if (quiet_i) begin
           phase_d = limit_q ? PHASE_FATAL : PHASE_RB_RESET;
         end
       end
@@ -223,7 +224,7 @@ module ep_lockstep_ckpt
         end
       end
       PHASE_STOPPING: begin
-        if (step_done && quiet_i) begin
+        if (quiet_i) begin
           phase_d = PHASE_DISABLED;
         end
       end
@@ -268,9 +269,6 @@ module ep_lockstep_ckpt
         PHASE_RB_RESET: begin
           step_d = (reset_hold_i == '0) ? '0 : HaltTimeoutW'(reset_hold_i) - 1'b1;
         end
-        PHASE_RB_QUIESCE, PHASE_STOPPING: begin
-          step_d = QuietWait;
-        end
         default: begin
           step_d = '0;
         end
@@ -309,13 +307,11 @@ module ep_lockstep_ckpt
   end
 
   // state port
-  state_addr_t state_addr_d;
-  state_addr_t state_addr_q;
-  logic state_we_d;
-  logic state_we_q;
+  logic  state_we_d;
+  logic  state_we_q;
   data_t state_wdata_d;
   data_t state_wdata_q;
-  logic restore_write;
+  logic  restore_write;
 
   assign restore_write = restoring && !restore_error && !restore_error_q &&
       (phase_d == PHASE_RB_RESTORE);
