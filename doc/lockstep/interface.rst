@@ -113,9 +113,12 @@ Replay rule
 Every output to core B is the same output to core A delayed by exactly
 ``Stagger`` clocks: ``core_*_o[1]`` in clock ``t + Stagger`` equals
 ``core_*_o[0]`` in clock ``t``. This holds for grants, responses,
-interrupts, halt requests, state port traffic and resets, in every phase of
-the block, reset included. Every output of core A is compared with the same
-output of core B ``Stagger`` clocks later.
+interrupts, halt requests, state port traffic and core resets, in every
+phase of the block. The one exception is ``rst_ni``: while it is low both
+cores are held in reset at once, with every other input low, and the rule
+holds again from the clock in which ``rst_ni`` rises, with core B's inputs
+those of a core in reset for the first ``Stagger`` clocks. Every output of
+core A is compared with the same output of core B ``Stagger`` clocks later.
 
 The core contract
 -----------------
@@ -376,8 +379,14 @@ self-test that passed, counted, and causes no rollback. In mismatch mode
 (``real`` set) it is handled as a real mismatch with cause ``SELFTEST``,
 which runs the whole rollback. A self-test whose report does not come 2
 clocks after the injection, or differs in other bits, is logged as failed,
-and other differing bits are also handled as a real mismatch. A write of
-``SELFTEST`` with ``go`` set while a self-test runs is ignored.
+and other differing bits are handled as a real mismatch, reported with
+their own lowest bit. A real difference in the injected bit itself cancels
+the inversion and is also a real mismatch. A bit index of 137 or more
+inverts nothing, so that self-test fails. ``SELFTEST_STATUS`` gives the
+group and lowest bit of what was seen, the injected bit included, and 0
+when nothing was seen. The self-test is busy from the clock after the write
+to the clock in which it ends, and a write of ``SELFTEST`` with ``go`` set
+while it is busy is ignored.
 
 Registers
 ---------
@@ -608,8 +617,9 @@ the counter clear and a counted event    the counter reads 0
 Reset
 -----
 
-``rst_ni`` resets the whole block, which has one clock domain. While it is
-low and in the clock after it rises, both cores are held in reset with their
-halt requests low, the system request outputs are low, the core grants are
-low and the AXI ready outputs are low. Every register returns to its reset
+``rst_ni`` resets the whole block, which has one clock domain. From the
+clock in which it falls, while it is low and until the internal reset ends
+two clocks after it rises, both cores are held in reset with their halt
+requests low, the system request outputs are low, the core grants are low
+and the AXI ready outputs are low. Every register returns to its reset
 value, both slots are empty, the log is empty and the block is disabled.
