@@ -319,6 +319,108 @@ Port                    Dir   Type                  Meaning
 ``event_o``             out   ``event_t``
 ======================= ===== ===================== ==========================================
 
+Core A's reset, halt request and state port outputs and ``flush_o`` are
+flops loaded from the next phase, so core A sees a phase's reset and halt
+request in the first clock of that phase. ``flush_o`` is high in
+``DISABLED``, ``RB_RESET`` and ``FATAL``.
+
+================ ========== ============ ===================================================
+Phase            Core reset Halt request Length in clocks
+================ ========== ============ ===================================================
+``DISABLED``     asserted   low          until ``start_i``
+``RUN``          released   low          until a trigger, a fault or a stop
+``CKPT_HALT``    released   high         until ``halted_i``, at most ``HALT_TIMEOUT``
+``CKPT_READ``    released   high         ``StateWords``
+``CKPT_COMPARE`` released   high         ``Stagger + 3``
+``CKPT_PARITY``  released   high         1
+``CKPT_DRAIN``   released   high         through the clock of ``drain_done_i``
+``CKPT_COMMIT``  released   low          1
+``RB_QUIESCE``   released   high         until ``quiet_i``
+``RB_RESET``     asserted   high         ``RESET_HOLD``
+``RB_HALT``      released   high         until ``halted_i``, at most ``HALT_TIMEOUT``
+``RB_RESTORE``   released   high         ``StateWords + 1``
+``RB_RELEASE``   released   low          1
+``STOPPING``     unchanged  high         until ``quiet_i``
+``FATAL``        asserted   low          until ``start_i``
+================ ========== ============ ===================================================
+
+A checkpoint starts in the clock after ``RUN`` sees a trigger: the interval
+request, ``host_ckpt_req_i``, ``device_load_i``, ``highwater_i``,
+``device_store_i`` or ``device_ckpt_req_i``. ``host_ckpt_taken_o`` is high
+in the first ``CKPT_HALT`` clock whatever the trigger. In clock ``k`` of
+``CKPT_READ`` the state address is word ``k``, and the word is written into
+the free slot in the next clock. ``CKPT_COMPARE`` ends with the clock in
+which the comparator reports on core B's last word, ``Stagger + 2`` clocks
+after core A's last read data. ``drain_start_o`` is high in the first
+``CKPT_DRAIN`` clock. An empty buffer still spends two clocks in
+``CKPT_DRAIN``, for the store's start and done. When the last drained write
+is answered with ``err``, ``drain_done_i`` comes with ``drain_error_i`` and
+the commit waits one more clock, so that the ``DRAIN_ERROR`` and
+``CHECKPOINT`` events take separate clocks. The committed slot, the new
+``commit_seq_o`` and the halt release all take effect in the
+``CKPT_COMMIT`` clock.
+
+Reports on ``mismatch_i`` and alerts are acted on in ``RUN`` and in
+``CKPT_HALT`` to ``CKPT_PARITY``, and the rollback starts in the next clock.
+In ``CKPT_DRAIN``, ``CKPT_COMMIT`` and ``RB_RESET`` to ``RB_RELEASE`` the
+first one is kept with its cause, group and bit, and starts a rollback in
+the clock after ``CKPT_COMMIT`` or ``RB_RELEASE``. A fault in those two
+clocks does the same. Reports and alerts are ignored in the other phases,
+and also for ``Stagger + 2`` clocks from the first clock of core A's reset,
+because until then they still come from core B's run before the reset. A
+halt timeout in ``RB_HALT`` starts a new rollback at once, with the kept
+cause if there is one. The halt timeout counts from the first clock of
+``CKPT_HALT`` or ``RB_HALT``. When ``halted_i`` is low in all of the first
+``HALT_TIMEOUT`` clocks of the phase, the rollback starts in the next clock.
+
+A drain never runs in ``RB_QUIESCE`` or ``STOPPING``, because a fault or an
+``ENABLE`` clear in ``CKPT_DRAIN`` waits for the commit. ``ENABLE``
+cleared in any other phase, except ``DISABLED`` and ``FATAL``, moves to
+``STOPPING`` in the next clock. It takes precedence over a fault in the
+same clock and drops a kept fault. ``STOPPING`` keeps core A's reset as it
+was, so that a stop in ``RB_RESET`` does not release the core for the
+stopping clocks. ``start_i`` is taken only in ``DISABLED`` and ``FATAL``,
+and ``enable_i`` must be high from the clock after it.
+
+The rollback count is cleared by ``start_i`` and by each commit, and
+counts every rollback start. A rollback that starts with the count already
+above ``max_rollbacks_i`` enters ``FATAL`` from ``RB_QUIESCE`` once
+``quiet_i`` is high. Without a committed slot, ``RB_HALT`` goes straight to
+``RB_RELEASE``. Otherwise, in clock ``k`` of ``RB_RESTORE`` word ``k`` of
+the committed slot is read and corrected, and it is written through the
+state port in the next clock. An uncorrectable word is not written, and
+the phase becomes ``FATAL`` two clocks after that word was read.
+
+The interval timer is loaded with ``interval_i`` at the entry to
+``CKPT_COMMIT`` and ``RB_RELEASE`` and in the clock of ``start_i``. Its
+request is raised ``CKPT_INTERVAL`` clocks after the first clock that
+holds the loaded count, which is the ``CKPT_COMMIT`` or ``RB_RELEASE``
+clock or the first ``RUN`` clock. Any checkpoint start clears the request,
+and an interval of 0 raises none.
+
+========================= ================================== ======================================
+Event                     Clock on ``event_o``               ``value``
+========================= ================================== ======================================
+``ROLLBACK``              first ``RB_QUIESCE`` clock         ``commit_seq_o`` in that clock
+``CHECKPOINT``            ``CKPT_COMMIT``                    the new ``commit_seq_o``
+``FATAL``                 first ``FATAL`` clock              0
+``DRAIN_ERROR``           the clock after ``drain_error_i``  ``drain_error_addr_i``
+``SLOT_FIXED``            the corrected word's write clock   word index
+========================= ================================== ======================================
+
+A ``ROLLBACK`` event has ``abandoned`` set when it leaves ``CKPT_HALT`` to
+``CKPT_PARITY``, ``no_slot`` when no slot is committed, and
+``device_repeat`` when ``device_load_i`` was high since the last commit,
+start or rollback start.
+
+The slots use a Hsiao (39,32) code. Check bit ``r`` is the parity of the
+data bits whose column contains ``r``. The columns of data bits 0 to 31 are
+the three-element sets of check bits 0 to 6 in lexicographic order, without
+{0, 1, 2}, {0, 3, 4} and {1, 5, 6}. A syndrome equal to a data column
+corrects that bit, a syndrome with one bit set is a corrected check bit,
+and any other non-zero syndrome is uncorrectable. The host window reads 0
+for a word index of ``StateWords`` or more and while no slot is committed.
+
 Host unit
 ---------
 
