@@ -7,6 +7,8 @@ LS_VLT := rtl/lint/ep_lockstep.vlt
 LS_LINT_TARGETS := lint-lockstep
 LS_ELAB_TARGETS := elab-lockstep
 
+include dv/lockstep/tests.mk
+
 .PHONY: lint-lockstep lint-lockstep-sim lint-lockstep-synth elab-lockstep synth-lockstep
 
 lint-lockstep: lint-lockstep-sim lint-lockstep-synth
