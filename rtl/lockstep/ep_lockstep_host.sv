@@ -270,19 +270,22 @@ module ep_lockstep_host
     endcase
   end
 
-  // windows
-  data_t slot_value;
-  data_t read_value;
-  logic  mapped;
+  // windows; the counter view is padded to a power of two so that no index
+  // reads past the last counter
+  logic  [2**$bits(counter_e)-1:0][CounterW-1:0] counter_view;
+  data_t                                         slot_value;
+  data_t                                         read_value;
+  logic                                          mapped;
 
   assign slot_value = (slot_valid_i && (slot_word < StateAddrW'(StateWords))) ? window_data_i : '0;
+  assign counter_view = $bits(counter_view)'(counter_q);
   assign mapped = single_mapped || in_region || in_counter || in_log || in_slot;
 
   always_comb begin
     if (in_region) begin
       read_value = region_mask ? regions_q[region_index].mask : regions_q[region_index].base;
     end else if (in_counter) begin
-      read_value = counter_q[counter_index];
+      read_value = counter_view[counter_index];
     end else if (in_log) begin
       read_value = log_read_data;
     end else if (in_slot) begin
