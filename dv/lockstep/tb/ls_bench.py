@@ -473,7 +473,9 @@ class LockstepBench:
           the clock of that read's address.
         * FAULT_ALERT: alert is high in the clock after the firing clock.
         * FAULT_NO_HALT: from the firing clock the core ignores its halt
-          request until its next reset.
+          request until its next reset. On one core this makes the cores
+          differ at the next halt request (a mismatch); for a halt timeout,
+          arm it on both cores in two slots.
         """
         if kind not in (FAULT_FLIP, FAULT_OUTPUT, FAULT_STATE_READ, FAULT_ALERT, FAULT_NO_HALT):
             raise BenchError(f"no fault kind {kind}")
@@ -617,7 +619,8 @@ class LockstepBench:
 
     def grant_rate(self, port):
         """(grants, grants in the clock right after a grant, longest run of
-        grants in consecutive clocks) of a monitored port."""
+        grants in consecutive clocks) of a monitored port, counted from the
+        start of the simulation."""
         monitor = getattr(self.dut, f"u_{port}")
         return _int(monitor.grants), _int(monitor.back_to_back), _int(monitor.longest_run)
 
@@ -659,6 +662,29 @@ class LockstepBench:
             out.append(Edge_(time=_int(self.dut.event_time[n % 1024]), core=kind >> 3,
                              kind=EDGE_KINDS.get(kind & 7, str(kind & 7))))
         return out
+
+    def halt_durations(self, core=0):
+        """(first clock with halted high, first clock with the halt request
+        low after it, clocks between) for every halt of a core in the edge
+        record: the checkpoint duration of the specification when the halt
+        was a checkpoint's."""
+        out = []
+        halted = None
+        for edge in self.edges():
+            if edge.core != core:
+                continue
+            if edge.kind == "halted_rise":
+                halted = edge.time
+            elif edge.kind == "halt_req_fall" and halted is not None:
+                out.append((halted, edge.time, edge.time - halted))
+                halted = None
+            elif edge.kind == "reset_assert":
+                halted = None
+        return out
+
+    def halt_stores(self, core=0):
+        """Stores of a core granted while its halt request was high."""
+        return _int(self.dut.halt_stores[core])
 
     def replay_errors(self):
         """Clocks in which core B's inputs differed from core A's of Stagger

@@ -265,6 +265,7 @@ module tb_ep_lockstep
   logic [1:0][31:0] core_pc;
   logic [39:0][31:0] core_arch[2];
   int unsigned retired_count[2];
+  int unsigned halt_stores[2];
   logic [1:0] read_hit;
   logic [1:0] no_halt;
   logic [FaultSlots-1:0] fire;
@@ -418,8 +419,17 @@ module tb_ep_lockstep
         .arch_o             (core_arch[c])
     );
 
-    initial retired_count[c] = 0;
-    always @(posedge clk) if (retire[c]) retired_count[c] <= retired_count[c] + 1;
+    initial begin
+      retired_count[c] = 0;
+      halt_stores[c] = 0;
+    end
+
+    always @(posedge clk) begin
+      if (retire[c]) retired_count[c] <= retired_count[c] + 1;
+      if (core_halt_req[c] && core_data_req[c] && core_data_we[c] && core_data_gnt[c]) begin
+        halt_stores[c] <= halt_stores[c] + 1;
+      end
+    end
   end
 
   // single bits for python's edge triggers
