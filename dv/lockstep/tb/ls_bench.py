@@ -14,13 +14,9 @@ A typical test::
 
     bench = LockstepBench(dut)
     program = random_program(seed)
-    await bench.start(program)
-    await bench.setup_devices()
-    await bench.enable()
-    await bench.wait_program_end()
-    await bench.checkpoint()
     expected = run_program(program)
-    assert await bench.memory_image() == bench.expected_image(expected)
+    await bench.run(program)
+    assert await bench.differences(expected) == []
 """
 import os
 from dataclasses import dataclass
@@ -34,7 +30,7 @@ from ls_programs import DEVICE_BASE, DEVICES, MEMORY_WORDS
 
 __all__ = ["LockstepBench", "BenchError", "REGS", "PHASES", "CAUSES", "EVENTS", "COUNTERS", "OKAY", "SLVERR",
            "FAULT_FLIP", "FAULT_OUTPUT", "FAULT_STATE_READ", "FAULT_ALERT", "FAULT_NO_HALT", "FIELDS",
-           "PortRecord", "Edge_", "LogEntry"]
+           "PortRecord", "ControlEdge", "LogEntry"]
 
 PERIOD_NS = 10
 
@@ -109,7 +105,7 @@ class PortRecord:
 
 
 @dataclass
-class Edge_:
+class ControlEdge:
     """A change of a core control signal of the block: time, core (0 is A)
     and kind (halt_req_rise, halt_req_fall, halted_rise, halted_fall,
     reset_assert, reset_release). The time is the clock in which the new
@@ -256,8 +252,9 @@ class LockstepBench:
         self.dut.stores_after_halt.value = count
 
     def set_watchdog(self, clocks):
-        """Ends the simulation with an error when the time base reaches clocks
-        (0 turns the watchdog off). The default is 2,000,000."""
+        """Ends the simulation with an error once clocks clocks have passed
+        since the last reset (0 turns the watchdog off). The default is
+        1,000,000."""
         self.dut.watchdog_limit.value = clocks
 
     # reset and program
@@ -436,6 +433,54 @@ class LockstepBench:
             if now != sequence and await self.phase() == "RUN":
                 return now
         raise BenchError(f"no checkpoint commit within {clocks} clocks")
+
+    async def run(self, program, interval=None, arm=None, clocks=200_000):
+        """start(program), device region 0, CKPT_INTERVAL (when given),
+        arm() (when given, after the reset), enable(), wait_program_end()
+        and a final checkpoint(). Returns the final COMMIT_SEQ."""
+        await self.start(program)
+        if arm:
+            arm()
+        await self.setup_devices()
+        if interval is not None:
+            await self.write_reg("CKPT_INTERVAL", interval)
+        await self.enable()
+        await self.wait_program_end(clocks)
+        return await self.checkpoint()
+
+    async def differences(self, expected, device_loads=True):
+        """What differs from an instruction-set model result after a final
+        checkpoint, as a list of messages (empty when all agrees): memory, the
+        committed slot read over AXI, the device stores (exactly once and in
+        order), with device_loads the whole device log and the device counts,
+        fetches into the device area and replay rule errors."""
+        found = []
+        memory = await self.memory_words()
+        wanted = self.expected_words(expected)
+        differ = [i for i, (seen, want) in enumerate(zip(memory, wanted)) if seen != want]
+        found += [f"memory 0x{4 * i:05x} is 0x{memory[i]:08x}, expected 0x{wanted[i]:08x}" for i in differ[:8]]
+
+        slot = await self.slot_words()
+        found += [f"slot word {w} is 0x{v:08x}, expected 0x{expected.state[w]:08x}"
+                  for w, v in enumerate(slot) if w < STATE_WORDS and v != expected.state[w]]
+
+        log = self.device_log()
+        stores = [access for access in log if access.write]
+        wanted_stores = [access for access in expected.device_log if access.write]
+        if len(stores) != len(wanted_stores) or not all(a.same(b) for a, b in zip(stores, wanted_stores)):
+            found.append(f"device stores {stores}, expected {wanted_stores}")
+        if device_loads:
+            if len(log) != len(expected.device_log) or not all(a.same(b) for a, b in zip(log, expected.device_log)):
+                found.append(f"device accesses {log}, expected {expected.device_log}")
+            reads, writes = self.device_counts()
+            if reads != expected.device_reads or writes != expected.device_writes:
+                found.append(f"device counts {reads} {writes}, expected {expected.device_reads} "
+                             f"{expected.device_writes}")
+        if self.device_fetches():
+            found.append(f"{self.device_fetches()} fetches reached the device area")
+        if self.replay_errors():
+            found.append(f"{self.replay_errors()} clocks broke the replay rule")
+        return found
 
     async def wait_halt_release(self, clocks=20_000):
         """Waits for the next falling edge of core A's halt request."""
@@ -659,7 +704,7 @@ class LockstepBench:
         out = []
         for n in range(max(0, count - 1024), count):
             kind = _int(self.dut.event_kind[n % 1024])
-            out.append(Edge_(time=_int(self.dut.event_time[n % 1024]), core=kind >> 3,
+            out.append(ControlEdge(time=_int(self.dut.event_time[n % 1024]), core=kind >> 3,
                              kind=EDGE_KINDS.get(kind & 7, str(kind & 7))))
         return out
 

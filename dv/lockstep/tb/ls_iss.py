@@ -13,7 +13,7 @@ accesses. It follows the core model where the subset leaves a choice:
 """
 from dataclasses import dataclass, field
 
-from ls_programs import DEVICE_BASE, DEVICES, MEMORY_WORDS, encode_j
+from ls_programs import DEVICES, MEMORY_WORDS, encode_j
 
 MASK = 0xFFFF_FFFF
 PC_WORD = 32

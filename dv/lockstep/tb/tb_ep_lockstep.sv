@@ -56,13 +56,19 @@ module tb_ep_lockstep
       .rst_n(rst_n)
   );
 
-  // watchdog
+  // watchdog, counting from the last reset
   longint unsigned watchdog_limit;
-  initial watchdog_limit = 2_000_000;
+  longint unsigned watchdog_count;
+
+  initial begin
+    watchdog_limit = 1_000_000;
+    watchdog_count = 0;
+  end
 
   always @(posedge clk) begin
-    if (watchdog_limit != 0 && chip_time >= watchdog_limit) begin
-      $error("watchdog: %0d clocks without the end of the test", watchdog_limit);
+    watchdog_count <= rst_n ? watchdog_count + 1 : 0;
+    if (watchdog_limit != 0 && watchdog_count >= watchdog_limit) begin
+      $error("watchdog: %0d clocks since the last reset", watchdog_limit);
       $finish;
     end
   end
