@@ -240,6 +240,7 @@ module tb_ls_ckpt
   data_t saved[StateWords];
   int    mismatch_clock;
   int    commit_clock;
+  int    halt_clock;
 
   initial begin
     step(3);
@@ -340,8 +341,11 @@ module tb_ls_ckpt
     step(10);
     host_req = 1'b1;
     wait_phase(PHASE_CKPT_HALT);
-    host_req = 1'b0;
+    host_req   = 1'b0;
+    halt_clock = clock_count;
     wait_phase(PHASE_RB_QUIESCE, halt_timeout + 2);
+    check(clock_count - halt_clock == halt_timeout, $sformatf(
+          "halt timeout after %0d clocks", clock_count - halt_clock));
     check(event_valid && event_data.abandoned, "abandoned by the halt timeout");
     expect_event(EVENT_ROLLBACK, CAUSE_HALT_TIMEOUT, 1);
     wait_phase(PHASE_RB_HALT);
@@ -367,6 +371,29 @@ module tb_ls_ckpt
     step();
     expect_event(EVENT_CHECKPOINT, CAUSE_NONE, 3);
 
+    // reports are ignored until Stagger + 2 clocks into core A's reset, and
+    // one after that starts a new rollback right after the halt release
+    step(10);
+    alert = 2'b01;
+    step();
+    alert = '0;
+    expect_event(EVENT_ROLLBACK, CAUSE_ALERT_A, 3);
+    wait_phase(PHASE_RB_RESET);
+    step(Stagger + 1);
+    mismatch = '{valid: 1'b1, selftest: 1'b0, group: GROUP_FETCH, bit_index: 8'd1};
+    step();
+    mismatch = '{valid: 1'b1, selftest: 1'b0, group: GROUP_CONTROL, bit_index: 8'd135};
+    step();
+    mismatch = '0;
+    wait_phase(PHASE_RB_RELEASE);
+    step();
+    check(
+        phase == PHASE_RB_QUIESCE && event_valid && event_data.group == GROUP_CONTROL &&
+          event_data.bit_index == 8'd135,
+        "kept report rolls back after the release");
+    expect_event(EVENT_ROLLBACK, CAUSE_MISMATCH, 3);
+    wait_phase(PHASE_RUN);
+
     // a double error in the committed slot is fatal during the restore
     step(10);
     u_ckpt.u_slots.code_q[u_ckpt.u_slots.committed_q][12][3:2] ^= 2'b11;
@@ -380,6 +407,19 @@ module tb_ls_ckpt
         state[11] == u_ckpt.u_slots.code_q[u_ckpt.u_slots.committed_q][11][DataW-1:0] &&
           state[12] != u_ckpt.u_slots.code_q[u_ckpt.u_slots.committed_q][12][DataW-1:0],
         "restore stops at the bad word");
+
+    // ENABLE cleared in the reset of a rollback keeps the core in reset
+    enable_block();
+    step(10);
+    alert = 2'b10;
+    step();
+    alert = '0;
+    expect_event(EVENT_ROLLBACK, CAUSE_ALERT_B, 0);
+    wait_phase(PHASE_RB_RESET);
+    enable = 1'b0;
+    step();
+    check(phase == PHASE_STOPPING && !core_rst_n && halt_req, "stopping in reset");
+    wait_phase(PHASE_DISABLED, 5);
 
     // ENABLE cleared in the run phase and in a checkpoint
     enable_block();
