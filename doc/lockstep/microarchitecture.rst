@@ -163,8 +163,42 @@ unchanged, the halt request low, the store buffer empty and grants enabled.
 With stores buffered, ``device_ckpt_req_o`` asks for a checkpoint and the
 load stays ungranted.
 
+A request of core A is granted only while ``grant_enable_i`` is high,
+``drain_i`` is low and the response queue has a free place or answers its
+oldest entry in the same clock. A store is then granted while ``full_i`` is
+low, and a load while the slice is empty or the system grants in the same
+clock. A store granted with nothing pending is answered in the next clock
+without entering the queue. Otherwise the queue answers its oldest entry,
+a store at once and a load in the clock of ``sys_rvalid_i``. An error
+response of the system is passed with ``sys_rdata_i`` unmerged. Only a normal
+load makes a look-up, because a device load is granted with the buffer
+empty, and its response pops the forwarding queue.
+
+The region decode takes the word address (bits 1:0 as 0), as the store
+buffer and the system do. The hold compares the whole request (``we``,
+``be``, word address and ``wdata``) with the recorded one. A report on
+``mismatch_i`` ends the hold, so a load that is still presented afterwards
+starts a new one in the next clock. ``device_ckpt_req_o`` and
+``device_load_o`` are decoded in the clock of the request and the grant.
+
+While ``drop_i`` is high, answered entries leave the queue and pop the
+forwarding queue without ``core_rvalid_o``. A response registered in the
+clock before ``drop_i`` rises still reaches core A, because its transaction
+finished before the rollback started. ``core_rdata_o`` and ``core_err_o``
+are 0 whenever ``core_rvalid_o`` is low, and a store's response has
+``rdata`` 0. ``quiet_o`` is high when the slice is empty, no system request
+is outstanding and no response of core A is pending.
+
 In ``drain_i`` the slice takes the store buffer's drain writes instead of
-core A's requests, and system responses go to the store buffer.
+core A's requests, and system responses go to the store buffer. The system
+port sees a write only in ``drain_i``.
+
+The core and system ports carry the block's names without the core index
+(``core_req_i``, ``core_we_i``, ``core_be_i``, ``core_addr_i``,
+``core_wdata_i``, ``core_gnt_o``, ``core_rvalid_o``, ``core_rdata_o``,
+``core_err_o``, and ``sys_req_o``, ``sys_we_o``, ``sys_be_o``,
+``sys_addr_o``, ``sys_wdata_o``, ``sys_gnt_i``, ``sys_rvalid_i``,
+``sys_rdata_i``, ``sys_err_i``).
 
 ======================= ===== ===================== =======================================
 Port                    Dir   Type                  Meaning
@@ -221,10 +255,23 @@ parity checks of all valid entries. ``highwater_o`` is a register that is
 high while ``count_q`` is ``StoreHighWater`` or more. ``device_o`` is high
 while any valid entry is a device store.
 
+A merge updates the parity bit by the bits that change rather than
+recomputing it, so a flipped bit already in the entry stays detectable.
+``full_o``, ``empty_o`` and ``highwater_o`` are registered from the next
+count, so each equals its condition on ``count_q`` in the same clock
+(``highwater_o`` at 27 entries and more).
+
 The drain presents entries 0 to ``count_q - 1`` in order, keeps the word
 addresses of the two outstanding writes for the error report, and ends with
 ``drain_done_o`` in the clock after the last response, when the buffer is
-emptied. ``flush_i`` empties it at once.
+emptied. A write may be presented while two are outstanding if one is
+answered in the same clock, so the drain keeps one write a clock going into
+a system that answers in the clock after its grant. ``drain_error_o`` with
+``drain_error_addr_o`` follows each errored response by one clock, so the
+last write's error comes with ``drain_done_o``. A ``drain_start_i`` with the
+buffer empty gives ``drain_done_o`` in the next clock. ``flush_i`` empties
+the buffer and stops a drain at once, and leaves the forwarding queue to
+the loads still outstanding.
 
 =================== ===== ===================== =========================================
 Port                Dir   Type                  Meaning

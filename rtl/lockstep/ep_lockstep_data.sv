@@ -263,9 +263,7 @@ module ep_lockstep_data
     end else begin
       rvalid_q <= respond && !drop_i;
       err_q    <= respond && !drop_i && head_load_answer && sys_err_i;
-      if (respond && !drop_i) begin
-        rdata_q <= head_load_answer ? merged_data : '0;
-      end
+      rdata_q  <= (respond && !drop_i && head_load_answer) ? merged_data : '0;
     end
   end
 
@@ -377,6 +375,7 @@ module ep_lockstep_data
   `EP_ASSERT(CoreOutstanding_A, order_count_q <= (PendingW + 1)'(MaxOutstanding))
   `EP_ASSERT(LoadResponseExpected_A,
              sys_rvalid_i && !drain_i |-> (pending_count_q != '0) && pending_load_q[0])
+  `EP_ASSERT(IdleResponseZero_A, !core_rvalid_o |-> (core_rdata_o == '0) && !core_err_o)
   `EP_ASSERT(NoPushWhenFull_A, push_o |-> !full_i)
   `EP_ASSERT(NoCoreGrantInDrain_A, drain_i |-> !core_gnt_o)
   `EP_ASSERT(OneSliceSource_A, !(drain_gnt_o && load_gnt))
