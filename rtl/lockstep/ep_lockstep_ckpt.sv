@@ -635,7 +635,8 @@ module ep_lockstep_ckpt
   `EP_ASSERT(StopHalted_A, (phase_q == PHASE_STOPPING) |-> halt_req_o)
 
   // checkpoint
-  `EP_ASSERT(CompareWait_A, parity_entry |-> compare_clocks_q >= (MuteW + 1)'(CompareWait + 1))
+  `EP_ASSERT(CompareWait_A,
+             parity_entry |-> compare_clocks_q >= (MuteW + 1)'(Stagger + CompareLatency + 1))
   `EP_ASSERT(DrainChecked_A, drain_start_o |-> checks_passed_q)
   `EP_ASSERT(
       CommitChecked_A,

@@ -290,6 +290,23 @@ module tb_ls_ckpt
     step();
     check(phase == PHASE_RUN, "run after release");
 
+    // a report on core B's last state word, in the last compare clock,
+    // abandons the checkpoint
+    step(10);
+    host_req = 1'b1;
+    wait_phase(PHASE_CKPT_READ);
+    host_req = 1'b0;
+    step(StateWords + Stagger + 2);
+    check(phase == PHASE_CKPT_COMPARE, "last compare clock");
+    mismatch = '{valid: 1'b1, selftest: 1'b0, group: GROUP_STATE, bit_index: 8'd103};
+    step();
+    mismatch = '0;
+    check(phase == PHASE_RB_QUIESCE && event_valid && event_data.abandoned,
+          "abandoned in the last compare clock");
+    expect_event(EVENT_ROLLBACK, CAUSE_MISMATCH, 1);
+    wait_phase(PHASE_RUN);
+    expect_event(EVENT_SLOT_FIXED, CAUSE_NONE, 7);
+
     // an alert in clock a rolls back in a+1, and with MAX_ROLLBACKS 0 the
     // second rollback since the commit is fatal
     max_rollbacks = '0;
