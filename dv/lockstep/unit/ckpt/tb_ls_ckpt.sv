@@ -307,6 +307,35 @@ module tb_ls_ckpt
     wait_phase(PHASE_RUN);
     expect_event(EVENT_SLOT_FIXED, CAUSE_NONE, 7);
 
+    // a buffer parity error abandons the checkpoint
+    step(10);
+    host_req = 1'b1;
+    wait_phase(PHASE_CKPT_COMPARE);
+    host_req = 1'b0;
+    parity_error = 1'b1;
+    wait_phase(PHASE_RB_QUIESCE, 20);
+    parity_error = 1'b0;
+    check(event_valid && event_data.abandoned, "abandoned for parity");
+    expect_event(EVENT_ROLLBACK, CAUSE_PARITY, 1);
+    wait_phase(PHASE_RUN);
+    expect_event(EVENT_SLOT_FIXED, CAUSE_NONE, 7);
+
+    // a device load asks for a checkpoint, and a rollback before its commit
+    // repeats the load
+    step(10);
+    device_load = 1'b1;
+    step();
+    device_load = 1'b0;
+    check(phase == PHASE_CKPT_HALT, "checkpoint for a device load");
+    wait_phase(PHASE_CKPT_READ);
+    alert = 2'b01;
+    step();
+    alert = '0;
+    check(event_valid && event_data.device_repeat, "device load repeated");
+    expect_event(EVENT_ROLLBACK, CAUSE_ALERT_A, 1);
+    wait_phase(PHASE_RUN);
+    expect_event(EVENT_SLOT_FIXED, CAUSE_NONE, 7);
+
     // an alert in clock a rolls back in a+1, and with MAX_ROLLBACKS 0 the
     // second rollback since the commit is fatal
     max_rollbacks = '0;
