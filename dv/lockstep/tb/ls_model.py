@@ -797,3 +797,165 @@ def _repeated_run(loads, observed, is_load):
         if len(observed) >= len(tail) and all(is_load(a) for a in tail) and list(observed[:len(tail)]) == tail:
             return len(tail)
     return 0
+
+
+# the model beside a running testbench
+
+DEVICE_AREA = (0x8000_0000, 0x8000_0000)
+
+
+def access_key(access):
+    """A device access as kind, word, byte enables and the enabled bytes."""
+    lanes = sum(0xFF << 8 * lane for lane in range(4) if access.be >> lane & 1)
+    return access.write, access.address >> 2, access.be, access.data & lanes
+
+
+def resumed_repeats(entries):
+    """Rollbacks marked device_repeat that were not followed by the fatal state."""
+    count = 0
+    for index, entry in enumerate(entries):
+        following = entries[index + 1] if index + 1 < len(entries) else None
+        if entry.kind == EVENT_ROLLBACK and entry.device_repeat and not (
+                following and following.kind == EVENT_FATAL):
+            count += 1
+    return count
+
+
+class BlockCheck:
+    """A LockstepModel kept beside the block of a LockstepBench. Host writes
+    go to both, log entries are read, replayed through the model and
+    consumed, and what differs is collected in problems."""
+
+    def __init__(self, bench, log=None):
+        self.bench = bench
+        self.log = log
+        self.model = LockstepModel(bench.state_words, bench.stagger)
+        self.entries = []
+        self.problems = []
+        self.watching = None
+
+    def note(self, message):
+        if self.log:
+            self.log.info(message)
+
+    def fail(self, message):
+        self.problems.append(message)
+
+    async def write(self, offset, value, ports_quiet=True):
+        response = self.model.write(offset, value, ports_quiet)
+        await self.bench.write(offset, value, expect=response)
+        return response
+
+    async def start(self, program=None, interval=0, regions=(DEVICE_AREA,), arm=None, enable=True):
+        """Reset with `program` loaded, regions and CKPT_INTERVAL written,
+        faults armed by arm(), and ENABLE set."""
+        await self.bench.start(program)
+        self.model.reset()
+        self.entries = []
+        if arm:
+            arm()
+        for index in range(NUM_REGIONS):
+            base, mask = regions[index] if index < len(regions) else (0, 0)
+            first, second = region_offsets(index)
+            await self.write(first, base)
+            await self.write(second, mask)
+        await self.write(CKPT_INTERVAL, interval)
+        if enable:
+            await self.write(CONTROL, 1)
+
+    async def read_log(self):
+        """Reads, replays and consumes the unread entries; returns them."""
+        bench = self.bench
+        write = await bench.read(LOG_WR_INDEX) & 0x1F
+        index = await bench.read(LOG_RD_INDEX) & 0x1F
+        entries = []
+        while (write - index) % 32 and len(entries) < LOG_DEPTH:
+            entries.append(LogEntry.from_words([await bench.read(log_offset(index % LOG_DEPTH, word))
+                                                for word in range(4)]))
+            index = (index + 1) & 0x1F
+        for entry in entries:
+            self.note(f"log {entry}")
+        self.problems += self.model.replay(entries)
+        self.entries += entries
+        if entries:
+            await self.write(LOG_RD_INDEX, index)
+        return entries
+
+    def watch_log(self, period=400):
+        """Reads the log every `period` clocks in the background, so that a
+        long run never fills the ring."""
+        import cocotb
+
+        async def loop():
+            while self.watching:
+                await self.bench.wait_clocks(period)
+                if self.watching:
+                    await self.read_log()
+
+        self.watching = True
+        cocotb.start_soon(loop())
+
+    def stop_watch(self):
+        self.watching = False
+
+    async def register_problems(self, phase=None):
+        """Registers the model predicts that read otherwise, STATUS where
+        predicted (its phase too when `phase` is given), and irq_o."""
+        found = []
+        for offset in self.model.registers_to_check():
+            want = self.model.read(offset)
+            seen = await self.bench.read(offset)
+            if want is not None and seen != want:
+                found.append(f"{register_name(offset)} reads {seen:#x}, expected {want:#x}")
+        want, mask = self.model.status()
+        if phase is not None:
+            want, mask = want & ~0xF | phase, mask | 0xF
+        seen = await self.bench.read(STATUS)
+        if (seen ^ want) & mask:
+            found.append(f"STATUS reads {seen:#x}, expected {want:#x} in the bits of {mask:#x}")
+        await self.bench.wait_clocks(2)
+        level = int(self.bench.dut.irq.value)
+        if level != self.model.irq_level():
+            found.append(f"irq_o is {level} with IRQ_STATUS {self.model.registers[IRQ_STATUS]:#x} "
+                         f"and IRQ_MASK {self.model.registers[IRQ_MASK]:#x}")
+        return found
+
+    async def finish_program(self, clocks=200_000):
+        """Waits for the program end, turns the interval timer off and takes
+        a final checkpoint."""
+        await self.bench.wait_program_end(clocks)
+        self.stop_watch()
+        await self.write(CKPT_INTERVAL, 0)
+        await self.bench.checkpoint()
+        await self.read_log()
+
+    async def run_problems(self, expected):
+        """What differs from the fault-free run `expected` (an instruction-set
+        model result) after the final checkpoint: memory, slot, device
+        accesses with the repeats that rollbacks allow, both cores' state."""
+        found = await self.bench.differences(expected, device_loads=False)
+        found += check_device_accesses([access_key(a) for a in expected.device_log],
+                                       [access_key(a) for a in self.bench.device_log()],
+                                       resumed_repeats(self.entries), lambda key: not key[0])
+        for core in (0, 1):
+            state = self.bench.core_state(core)
+            found += [f"core {core} state word {word} is {value:#x}, expected {expected.state[word]:#x}"
+                      for word, value in enumerate(state) if value != expected.state[word]]
+        return found
+
+    async def conclude(self, expected=None, phase=RUN, covers=()):
+        """Final comparison: the log, the registers, the run against
+        `expected` when given, and the cover points the test meant to reach.
+        Raises AssertionError with every problem found."""
+        await self.read_log()
+        self.problems += await self.register_problems(phase)
+        if expected is not None:
+            self.problems += await self.run_problems(expected)
+        for name in sorted(self.model.covers):
+            self.note(f"cover {name} {self.model.covers[name]}")
+        self.problems += [f"cover point {name} not reached" for name in self.model.missing_covers(covers)]
+        if self.problems:
+            raise AssertionError("\n".join(self.problems[:40]))
+
+    def rollbacks(self):
+        return rollbacks_of(self.entries)
