@@ -190,6 +190,7 @@ class LockstepBench:
         self.system = dut.u_system
         self.folder = Path.cwd()
         self.program = None
+        self.error_slots = [(0, 0)] * 8
 
     # clocks and time
 
@@ -233,14 +234,15 @@ class LockstepBench:
         """Error responses on the words of the given byte addresses (at most
         8) of a system port; an empty list clears the port's set. Stores to an
         error address leave memory and devices unchanged."""
+        # kept here, because values written in this time step do not read back yet
         bit = {"instr": 1, "data": 2}[port]
-        slots = [(_int(self.system.error_addr[i]), _int(self.system.error_ports[i])) for i in range(8)]
-        slots = [(a, p & ~bit) for a, p in slots]
+        slots = [(a, p & ~bit) for a, p in self.error_slots]
         for address in addresses:
             free = next((i for i, (_, p) in enumerate(slots) if p == 0), None)
             if free is None:
                 raise BenchError("more than 8 error addresses")
             slots[free] = (address & ~3, bit)
+        self.error_slots = slots
         for i, (address, ports) in enumerate(slots):
             self.system.error_addr[i].value = address
             self.system.error_ports[i].value = ports
