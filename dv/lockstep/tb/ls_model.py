@@ -833,6 +833,22 @@ class BlockCheck:
         self.entries = []
         self.problems = []
         self.watching = None
+        self.started = 0
+
+    def records(self, port):
+        """The bench's records of a monitored port since start()."""
+        return [record for record in self.bench.port_records(port) if record.grant >= self.started]
+
+    def halts(self, core=0):
+        """(first clock halted, first clock with the halt request low) of
+        every halt of a core since start()."""
+        return [(first, release) for first, release, _ in self.bench.halt_durations(core) if first >= self.started]
+
+    def edges(self, core=0):
+        return [edge for edge in self.bench.edges() if edge.core == core and edge.time >= self.started]
+
+    def device_log(self):
+        return [access for access in self.bench.device_log() if access.time >= self.started]
 
     def note(self, message):
         if self.log:
@@ -850,6 +866,7 @@ class BlockCheck:
         """Reset with `program` loaded, regions and CKPT_INTERVAL written,
         faults armed by arm(), and ENABLE set."""
         await self.bench.start(program)
+        self.started = self.bench.now()
         self.model.reset()
         self.entries = []
         if arm:

@@ -54,7 +54,7 @@ async def run_and_drain(check, order):
         check.fail(f"{entries} buffered entries, expected {len(order)}")
     since = bench.now()
     await check.finish_program()
-    addresses = [record.address for record in bench.port_records("data_sys") if record.write and record.grant >= since]
+    addresses = [record.address for record in check.records("data_sys") if record.write and record.grant >= since]
     if addresses != order:
         check.fail(f"drain wrote {[hex(a) for a in addresses]}, expected {[hex(a) for a in order]}")
 
