@@ -34,73 +34,64 @@ async def run(check, asm, data=None, regions=(DEVICE_AREA,), **options):
     return expected
 
 
-def drained_stores(check, expected_count):
-    """Device stores at the system must each fall inside a halt of core A,
-    which is where a drain runs."""
+async def drained_stores(dut, stores, cover):
+    """Runs a program of device stores, placed by stores(asm), and checks
+    that every device store reaches the system exactly once, in order and
+    inside a halt of core A, which is where a drain runs."""
+    check = BlockCheck(LockstepBench(dut), dut._log)
+    asm = prologue()
+    stores(asm)
+    asm.stop()
+    expected = await run(check, asm)
     windows = check.halts()
-    stores = [access for access in check.device_log() if access.write]
-    if len(stores) != expected_count:
-        check.fail(f"{len(stores)} device stores at the system, expected {expected_count}")
-    for access in stores:
+    seen = [access for access in check.device_log() if access.write]
+    count = len([access for access in expected.device_log if access.write])
+    if len(seen) != count:
+        check.fail(f"{len(seen)} device stores at the system, expected {count}")
+    for access in seen:
         if not inside(access.time, windows):
             check.fail(f"device store to {access.address:#x} at clock {access.time} outside a drain")
+    check.model.cover(cover)
+    await check.conclude(expected)
 
 
 @cocotb.test()
 async def device_stores(dut):
     """Device stores to four devices between normal stores reach the devices
     once each, in program order, and only in a drain."""
-    bench = LockstepBench(dut)
-    check = BlockCheck(bench, dut._log)
-    asm = prologue()
-    for k in range(4):
-        asm.store("sw", 10 + k, BASE, 4 * k)
-        asm.store("sw", 11 + k, DEVICE, 4 * k)
-        asm.store("sb", 12 + k, BASE, 4 * k + 1)
-    asm.stop()
+    def stores(asm):
+        for k in range(4):
+            asm.store("sw", 10 + k, BASE, 4 * k)
+            asm.store("sw", 11 + k, DEVICE, 4 * k)
+            asm.store("sb", 12 + k, BASE, 4 * k + 1)
 
-    expected = await run(check, asm)
-    drained_stores(check, 4)
-    check.model.cover("device.store")
-    await check.conclude(expected)
+    await drained_stores(dut, stores, "device.store")
 
 
 @cocotb.test()
 async def same_address_stores(dut):
     """Two device stores to one address in a row take two entries, and both
     reach the device in order."""
-    bench = LockstepBench(dut)
-    check = BlockCheck(bench, dut._log)
-    asm = prologue()
-    asm.store("sw", 10, DEVICE, 8)
-    asm.store("sw", 11, DEVICE, 8)
-    asm.store("sh", 12, DEVICE, 8)
-    asm.stop()
+    def stores(asm):
+        asm.store("sw", 10, DEVICE, 8)
+        asm.store("sw", 11, DEVICE, 8)
+        asm.store("sh", 12, DEVICE, 8)
 
-    expected = await run(check, asm)
-    drained_stores(check, 3)
-    check.model.cover("device.store_pair")
-    await check.conclude(expected)
+    await drained_stores(dut, stores, "device.store_pair")
 
 
 @cocotb.test()
 async def index_data_pair(dut):
     """Index and data stores to two device registers, with a normal store to
     a buffered word between them, reach the devices in program order."""
-    bench = LockstepBench(dut)
-    check = BlockCheck(bench, dut._log)
-    asm = prologue()
-    asm.store("sw", 14, BASE, 0)
-    for index, data in ((10, 11), (12, 13)):
-        asm.store("sw", index, DEVICE, 0)
-        asm.store("sb", data, BASE, 0)
-        asm.store("sw", data, DEVICE, 4)
-    asm.stop()
+    def stores(asm):
+        asm.store("sw", 14, BASE, 0)
+        for index, data in ((10, 11), (12, 13)):
+            asm.store("sw", index, DEVICE, 0)
+            asm.store("sb", data, BASE, 0)
+            asm.store("sw", data, DEVICE, 4)
 
-    expected = await run(check, asm)
-    drained_stores(check, 4)
-    check.model.cover("device.index_data")
-    await check.conclude(expected)
+    await drained_stores(dut, stores, "device.index_data")
 
 
 @cocotb.test()
