@@ -392,9 +392,12 @@ Registers
 ---------
 
 The AXI4-Lite slave has the bus controller's signals, widths and response
-codes. Registers are at byte addresses 0x000 to 0x2FF. Any other address,
-a write to the log or slot windows, and a refused ``ENABLE`` write get
-SLVERR. Writes to read-only registers are ignored with OKAY. The slave
+codes. Registers are at byte addresses 0x000 to 0x2FF. An offset that holds
+no register in the table below, any address from 0x300 up, a write to the
+log or slot windows, and a refused ``ENABLE`` write get SLVERR. Writes to
+read-only registers are ignored with OKAY, and a read of ``COMMAND``
+returns 0 with OKAY. Registers are written whole: ``wstrb`` and address
+bits 1:0 are ignored. The slave
 accepts nothing while ``rst_ni`` is low or in the clock after it rises.
 
 ============ ===================== ====== =========== =============================================
@@ -435,8 +438,13 @@ Offset       Name                  Access Reset       Fields
 Register values out of range are stored as the table states and read back
 as stored. ``CKPT_INTERVAL``, ``MAX_ROLLBACKS``, ``RESET_HOLD`` and
 ``HALT_TIMEOUT`` take effect at their next use. A checkpoint request
-(``COMMAND`` bit 0) stays pending until a checkpoint starts. The counter
-clear and a counted event in the same clock leave the counter at 0.
+(``COMMAND`` bit 0) stays pending until a checkpoint starts, through a
+disable too. The counter clear and a counted event in the same clock leave
+the counter at 0. The fatal cause in ``STATUS`` keeps its value until the
+next accepted ``ENABLE`` or ``rst_ni``. ``LAST_MISMATCH`` is loaded by every
+rollback with cause ``MISMATCH`` or ``SELFTEST`` and cleared only by
+``rst_ni``. ``SELFTEST_STATUS`` is cleared when a self-test starts and
+loaded when it ends.
 
 Phases
 ~~~~~~
@@ -485,7 +493,8 @@ k   Counter                 Counts
 === ======================= =====================================================
 
 A mismatch during a drain counts when its rollback starts, after the commit.
-A self-test in mismatch mode counts in its group.
+A self-test in mismatch mode counts in its group, and ``SELFTESTS`` counts
+only report-mode self-tests that passed.
 
 Interrupts
 ~~~~~~~~~~
@@ -542,7 +551,8 @@ Kind   Name              Written
                          committed slot
 3      ``FATAL``         at entry to the fatal state, with its cause
 4      ``DRAIN_ERROR``   for each drained store answered with ``err``
-5      ``SELFTEST``      when a self-test ends, ``passed`` set if it passed
+5      ``SELFTEST``      when a self-test ends, in either mode, ``passed`` set if it
+                         passed, cause, group and first bit 0
 6      ``SLOT_FIXED``    for each word corrected while restoring
 ====== ================= ======================================================
 
