@@ -210,6 +210,23 @@ module tb_ls_ckpt
     end
   endtask
 
+  task automatic report(input group_e group, input int bit_index, input logic selftest = 1'b0);
+    mismatch = '{
+        valid: 1'b1,
+        selftest: selftest,
+        group: group,
+        bit_index: CompareBitW'(bit_index)
+    };
+    step();
+    mismatch = '0;
+  endtask
+
+  task automatic raise_alert(input logic [1:0] cores);
+    alert = cores;
+    step();
+    alert = '0;
+  endtask
+
   task automatic enable_block();
     enable = 1'b1;
     start  = 1'b1;
@@ -267,10 +284,8 @@ module tb_ls_ckpt
     // restore returns the core to the checkpoint
     step(30);
     u_ckpt.u_slots.code_q[u_ckpt.u_slots.committed_q][7][3] ^= 1'b1;
-    mismatch = '{valid: 1'b1, selftest: 1'b0, group: GROUP_DATA, bit_index: 8'd40};
     mismatch_clock = clock_count;
-    step();
-    mismatch = '0;
+    report(GROUP_DATA, 40);
     check(phase == PHASE_RB_QUIESCE, "quiesce in the clock after the report");
     check(event_valid && event_data.kind == EVENT_ROLLBACK && clock_count == mismatch_clock + 1,
           "rollback event in the clock after the report");
@@ -298,9 +313,7 @@ module tb_ls_ckpt
     host_req = 1'b0;
     step(StateWords + Stagger + 2);
     check(phase == PHASE_CKPT_COMPARE, "last compare clock");
-    mismatch = '{valid: 1'b1, selftest: 1'b0, group: GROUP_STATE, bit_index: 8'd103};
-    step();
-    mismatch = '0;
+    report(GROUP_STATE, 103);
     check(phase == PHASE_RB_QUIESCE && event_valid && event_data.abandoned,
           "abandoned in the last compare clock");
     expect_event(EVENT_ROLLBACK, CAUSE_MISMATCH, 1);
@@ -328,9 +341,7 @@ module tb_ls_ckpt
     device_load = 1'b0;
     check(phase == PHASE_CKPT_HALT, "checkpoint for a device load");
     wait_phase(PHASE_CKPT_READ);
-    alert = 2'b01;
-    step();
-    alert = '0;
+    raise_alert(2'b01);
     check(event_valid && event_data.device_repeat, "device load repeated");
     expect_event(EVENT_ROLLBACK, CAUSE_ALERT_A, 1);
     wait_phase(PHASE_RUN);
@@ -340,9 +351,7 @@ module tb_ls_ckpt
     // second rollback since the commit is fatal
     max_rollbacks = '0;
     step(10);
-    alert = 2'b11;
-    step();
-    alert = '0;
+    raise_alert(2'b11);
     check(phase == PHASE_RB_QUIESCE, "quiesce in the clock after an alert");
     expect_event(EVENT_ROLLBACK, CAUSE_ALERT_A, 1);
     wait_phase(PHASE_FATAL);
@@ -357,9 +366,7 @@ module tb_ls_ckpt
     enable_block();
     check(!fatal && !slot_valid && commit_seq == 0, "start clears fatal, slots and sequence");
     step(10);
-    mismatch = '{valid: 1'b1, selftest: 1'b1, group: GROUP_STATE, bit_index: 8'd110};
-    step();
-    mismatch = '0;
+    report(GROUP_STATE, 110, 1'b1);
     check(event_valid && event_data.no_slot, "rollback without a slot");
     expect_event(EVENT_ROLLBACK, CAUSE_SELFTEST, 0);
     wait_phase(PHASE_RB_HALT);
@@ -372,9 +379,7 @@ module tb_ls_ckpt
     wait_phase(PHASE_CKPT_DRAIN);
     host_req = 1'b0;
     step();
-    mismatch = '{valid: 1'b1, selftest: 1'b0, group: GROUP_FETCH, bit_index: 8'd3};
-    step();
-    mismatch = '0;
+    report(GROUP_FETCH, 3);
     wait_phase(PHASE_CKPT_COMMIT, 20);
     step();
     check(phase == PHASE_RB_QUIESCE, "rollback right after the commit");
@@ -420,17 +425,12 @@ module tb_ls_ckpt
     // reports are ignored until Stagger + 2 clocks into core A's reset, and
     // one after that starts a new rollback right after the halt release
     step(10);
-    alert = 2'b01;
-    step();
-    alert = '0;
+    raise_alert(2'b01);
     expect_event(EVENT_ROLLBACK, CAUSE_ALERT_A, 3);
     wait_phase(PHASE_RB_RESET);
     step(Stagger + 1);
-    mismatch = '{valid: 1'b1, selftest: 1'b0, group: GROUP_FETCH, bit_index: 8'd1};
-    step();
-    mismatch = '{valid: 1'b1, selftest: 1'b0, group: GROUP_CONTROL, bit_index: 8'd135};
-    step();
-    mismatch = '0;
+    report(GROUP_FETCH, 1);
+    report(GROUP_CONTROL, 135);
     wait_phase(PHASE_RB_RELEASE);
     step();
     check(
@@ -443,9 +443,7 @@ module tb_ls_ckpt
     // a double error in the committed slot is fatal during the restore
     step(10);
     u_ckpt.u_slots.code_q[u_ckpt.u_slots.committed_q][12][3:2] ^= 2'b11;
-    alert = 2'b01;
-    step();
-    alert = '0;
+    raise_alert(2'b01);
     expect_event(EVENT_ROLLBACK, CAUSE_ALERT_A, 3);
     wait_phase(PHASE_FATAL);
     expect_event(EVENT_FATAL, CAUSE_SLOT_ERROR, 0);
@@ -457,9 +455,7 @@ module tb_ls_ckpt
     // ENABLE cleared in the reset of a rollback keeps the core in reset
     enable_block();
     step(10);
-    alert = 2'b10;
-    step();
-    alert = '0;
+    raise_alert(2'b10);
     expect_event(EVENT_ROLLBACK, CAUSE_ALERT_B, 0);
     wait_phase(PHASE_RB_RESET);
     enable = 1'b0;
