@@ -80,15 +80,13 @@ module ep_lockstep_slots
 
   // host window
   slot_code_t window_code;
-  logic window_hit;
   data_t window_data;
   data_t window_data_q;
   logic [SlotCheckW-1:0] unused_window_check;
   logic unused_window_corrected;
   logic unused_window_error;
 
-  assign window_hit  = valid_q && (int'(window_index_i) < StateWords);
-  assign window_code = window_hit ? code_q[committed_q][window_index_i] : '0;
+  assign window_code = (int'(window_index_i) < StateWords) ? code_q[committed_q][window_index_i] : '0;
 
   ep_lockstep_secded u_window (
       .data_i         (window_code[DataW-1:0]),
@@ -103,7 +101,7 @@ module ep_lockstep_slots
     if (!rst_ni) begin
       window_data_q <= '0;
     end else begin
-      window_data_q <= window_data;
+      window_data_q <= valid_q ? window_data : '0;
     end
   end
 
