@@ -5,7 +5,8 @@ module tb_ls_data
 #(
     parameter int unsigned Stagger = 2,
     parameter int unsigned Seed = 1,
-    parameter int unsigned Clocks = 20000
+    parameter int unsigned Clocks = 20000,
+    parameter bit FastSystem = 1'b0
 );
 
   localparam int unsigned Words = 16;
@@ -173,6 +174,12 @@ module tb_ls_data
   int unsigned clock_count;
   int unsigned cycle = 0;
   logic granted;
+  logic load_issue_due = 1'b0;
+  logic load_answer_due = 1'b0;
+  logic store_answer_due = 1'b0;
+  word_addr_t load_issue_word;
+  int unsigned drain_begin;
+  int unsigned drain_entries;
   logic drop_seen = 1'b0;
   int unsigned parity_wait;
   int unsigned parity_faults;
@@ -261,7 +268,7 @@ module tb_ls_data
       @(negedge clk);
 
       // system inputs for this clock
-      sys_gnt = sys_req && ($urandom_range(3) != 0);
+      sys_gnt = sys_req && (FastSystem || $urandom_range(3) != 0);
       sys_rvalid = 1'b0;
       sys_err = 1'b0;
       sys_rdata = $urandom;
@@ -290,12 +297,19 @@ module tb_ls_data
         op.be = sys_be;
         op.word = sys_addr[31:2];
         op.wdata = sys_wdata;
-        op.ready = cycle + 1 + $urandom_range(MaxLatency - 1);
+        op.ready = cycle + 1 + (FastSystem ? 0 : $urandom_range(MaxLatency - 1));
         if (sys_queue.size() != 0 && op.ready < sys_queue[$].ready) op.ready = sys_queue[$].ready;
         if (op.we && !drain) fail("system write outside a drain");
         if (sys_addr[1:0] != 2'b00) fail("system address not word aligned");
         sys_queue.push_back(op);
       end
+
+      // added latencies
+      if (load_issue_due && !(sys_req && !sys_we && sys_addr[31:2] == load_issue_word)) begin
+        fail("load not on the system port in the clock after its grant");
+      end
+      if (load_answer_due && !core_rvalid) fail("load response not in the clock after the system's");
+      if (store_answer_due && !core_rvalid) fail("store not answered in the clock after its grant");
 
       // core responses
       if (core_rvalid) begin
@@ -315,6 +329,10 @@ module tb_ls_data
 
       // core grant
       granted = core_req && core_gnt;
+      load_issue_due = granted && !core_we;
+      load_issue_word = core_addr[31:2];
+      store_answer_due = granted && core_we && expected.size() == 0 && !drop;
+      load_answer_due = sys_rvalid && !drain && !drop;
       if (granted) begin
         expect_t want;
         int unsigned word;
@@ -404,11 +422,16 @@ module tb_ls_data
             for (int w = 0; w < Words; w++) drain_image[w] = view[w];
             drain = 1'b1;
             drain_start = 1'b1;
+            drain_begin = cycle;
+            drain_entries = count;
             mode = DRAIN;
           end
         end
         DRAIN: begin
           if (drain_done) begin
+            if (FastSystem && cycle - drain_begin > drain_entries + 3) begin
+              fail($sformatf("drain of %0d took %0d clocks", drain_entries, cycle - drain_begin));
+            end
             if (!empty || count != 0) fail("buffer not empty after the drain");
             for (int w = 0; w < Words; w++) begin
               if (w != ErrorWord && memory[w] !== drain_image[w]) begin
