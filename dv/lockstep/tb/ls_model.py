@@ -834,6 +834,7 @@ class BlockCheck:
         self.problems = []
         self.watching = None
         self.started = 0
+        self.enabled_at = None
 
     def records(self, port):
         """The bench's records of a monitored port since start()."""
@@ -879,6 +880,7 @@ class BlockCheck:
         await self.write(CKPT_INTERVAL, interval)
         if enable:
             await self.write(CONTROL, 1)
+            self.enabled_at = self.bench.axi.last_time
 
     async def read_log(self):
         """Reads, replays and consumes the unread entries; returns them."""
@@ -976,3 +978,15 @@ class BlockCheck:
 
     def rollbacks(self):
         return rollbacks_of(self.entries)
+
+    def expect_rollbacks(self, wanted):
+        """Compares the rollback entries seen so far with `wanted`, a list of
+        dicts of LogEntry fields; a field left out is not compared."""
+        seen = self.rollbacks()
+        if len(seen) != len(wanted):
+            self.fail(f"{len(seen)} rollbacks, expected {len(wanted)}: {[str(entry) for entry in seen]}")
+            return
+        for index, (entry, fields) in enumerate(zip(seen, wanted)):
+            for name, value in fields.items():
+                if getattr(entry, name) != value:
+                    self.fail(f"rollback {index} {entry}: {name} is {getattr(entry, name)}, expected {value}")
