@@ -190,8 +190,8 @@ Device regions
 
 Four regions mark addresses with side effects. An address ``a`` is in
 region ``i`` when ``DEV_MASK[i]`` is not 0 and ``(a & DEV_MASK[i]) ==
-(DEV_BASE[i] & DEV_MASK[i])``. An address in any region is a device
-address. Software must not change a region while ``ENABLE`` is set.
+(DEV_BASE[i] & DEV_MASK[i])``, with bits 1:0 of ``a`` taken as 0. An
+address in any region is a device address. Software must not change a region while ``ENABLE`` is set.
 
 Loads
 ~~~~~
@@ -210,7 +210,9 @@ has reported core B's copy of the request in the clock that core A first
 presented it equal, and core A's request has stayed unchanged in every
 clock since. It is then granted, issued, and a checkpoint is asked for. The
 earliest grant is ``Stagger + 2`` clocks after core A first presents the
-load. With stores buffered, the block leaves the load ungranted and asks for
+load. The whole request (``we``, ``be``, word address and ``wdata``) is
+compared, and a comparator report ends the hold, so a load still presented
+after it starts a new hold. A device load makes no forwarding look-up. With stores buffered, the block leaves the load ungranted and asks for
 a checkpoint. Core A withdraws the load at the halt request, the checkpoint
 drains the buffer, and the core presents the load again after it resumes. A
 device load is therefore never issued ahead of an earlier store. While the
@@ -262,7 +264,8 @@ The sequence is:
    clock.
 5. ``CKPT_DRAIN``: the buffer is written to the system data port in program
    order, one write a clock while the system grants, and the block waits
-   for every response. An empty buffer drains in no clock.
+   for every response. With an empty buffer the phase lasts at most two
+   clocks.
 6. ``CKPT_COMMIT``: the new slot becomes the committed one, ``COMMIT_SEQ``
    increments, and the halt request is released.
 
