@@ -1,6 +1,6 @@
-// hsiao (39,32): every data column has weight 3 and every check column
-// weight 1, so a single error gives an odd syndrome equal to its column and a
-// double error an even, non-zero one
+// hsiao (39,32) code, with columns of weight 3 for the data and weight 1 for
+// the check bits, so a single error gives an odd syndrome equal to its column
+// and a double error an even, non-zero one
 module ep_lockstep_secded
   import ep_lockstep_pkg::*;
 (
@@ -12,8 +12,8 @@ module ep_lockstep_secded
     output logic                   uncorrectable_o
 );
 
-  // data bit i takes part in check bit r when Column[i][r] is set; three of
-  // the 35 weight-3 columns are left out to even the row weights at 13 and 14
+  // data bit i takes part in check bit r when Column[i][r] is set. Three of
+  // the 35 weight-3 columns are left out to even the row weights at 13 and 14.
   localparam logic [SlotCheckW-1:0] Column[DataW] = '{
       7'b0001011,
       7'b0010011,
