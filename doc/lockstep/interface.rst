@@ -243,8 +243,9 @@ Checkpoints
 
 A checkpoint is asked for by the interval timer, by the store buffer at its
 mark, by a device store or device load, and by the host (``COMMAND``). The
-interval timer asks ``CKPT_INTERVAL`` clocks after the last commit, the
-last rollback's halt release or the clock in which ``ENABLE`` was set. A
+interval timer asks ``CKPT_INTERVAL`` clocks after the ``CKPT_COMMIT``
+clock, the ``RB_RELEASE`` clock or the first run clock after ``ENABLE`` is
+set. A
 checkpoint starts only from the run phase. A request that arrives during a
 checkpoint or rollback is kept, except that a rollback clears the requests
 of the buffer and of device accesses, which a resumed core raises again.
@@ -259,7 +260,7 @@ The sequence is:
    with a SECDED code. Core B's reads follow ``Stagger`` clocks later and
    pass the comparator.
 3. ``CKPT_COMPARE``: the block waits until the comparator has checked core
-   B's last read word.
+   B's last read word, ``Stagger + 3`` clocks.
 4. ``CKPT_PARITY``: the parity of every buffered entry is checked in one
    clock.
 5. ``CKPT_DRAIN``: the buffer is written to the system data port in program
@@ -277,7 +278,9 @@ to the new checkpoint after the commit.
 
 A drained store answered with ``err`` is lost. It is counted, logged with
 its address and raised as an interrupt cause, and the checkpoint still
-commits.
+commits, in a later clock than the ``DRAIN_ERROR`` entry. The commit, the
+new ``COMMIT_SEQ`` and the halt release take effect in the ``CKPT_COMMIT``
+clock.
 
 A checkpoint takes at most ``StateWords + Stagger + n + L + 16`` clocks from
 the first clock with ``core_halted_i[0]`` high to the first clock with
@@ -307,10 +310,13 @@ Before the first checkpoint there is no committed slot. Step 4 is then
 skipped and the cores restart from their reset vector, which is consistent
 because memory is unchanged since ``ENABLE``.
 
-One fault causes one rollback. From the start of step 1 until core A's
-reset, comparator reports, alerts and halt timeouts are ignored. The
-comparison is disabled from the start of step 1 and enabled again from the
-first clock of core A's reset. The enable follows core A's outputs through
+One fault causes one rollback. From the start of step 1 until ``Stagger +
+2`` clocks after core A enters reset, comparator reports, alerts and halt
+timeouts are ignored, because the reports still in the comparator then come
+from the run before the reset. A report or alert after that is kept, and
+the first one kept gives the cause of the next rollback. The comparison is
+disabled from the start of step 1 and enabled again from the first clock of
+core A's reset. The halt requests stay high through step 1. The enable follows core A's outputs through
 the comparator's delay, so it opens on core B's timeline, when core B is
 also in reset.
 
@@ -329,8 +335,9 @@ The block counts rollbacks since the last commit or ``ENABLE``. A rollback
 whose count exceeds ``MAX_ROLLBACKS + 1`` enters the fatal state instead of
 step 2, with cause ``ROLLBACK_LIMIT``. With ``MAX_ROLLBACKS`` at 0, the
 first rollback after a commit runs and the second enters the fatal state.
-An uncorrectable word in the committed slot found in step 4 enters the
-fatal state with cause ``SLOT_ERROR``. In the fatal state both cores are
+An uncorrectable word in the committed slot found in step 4 is not written,
+and the block enters the fatal state with cause ``SLOT_ERROR`` two clocks
+after reading it. In the fatal state both cores are
 held in reset with their halt requests low, the buffer is empty,
 ``fatal_o`` is high, ``ENABLE`` reads 0 and the cause is logged.
 ``fatal_o`` stays high until ``rst_ni`` or the next accepted ``ENABLE``.
@@ -347,9 +354,9 @@ has its ``device_repeat`` bit set.
 Halt timeout
 ~~~~~~~~~~~~
 
-When core A has not shown ``core_halted_i[0]`` ``HALT_TIMEOUT`` clocks after
-its halt request rose (step 1 of a checkpoint, step 3 of a rollback), the
-core is taken as faulty and the block rolls back with cause
+When core A has not shown ``core_halted_i[0]`` in the ``HALT_TIMEOUT``
+clocks from the first clock of ``CKPT_HALT`` or ``RB_HALT``, the core is
+taken as faulty and the rollback starts in the next clock with cause
 ``HALT_TIMEOUT``.
 
 Enable and disable
@@ -358,8 +365,8 @@ Enable and disable
 Clearing ``ENABLE`` runs step 1 of a rollback (phase ``STOPPING``), then
 holds both cores in reset through the replay with their halt requests low
 and empties the buffer, and the block is disabled. A clear during a drain
-lets the checkpoint commit first. A clear in the fatal state changes
-nothing.
+lets the checkpoint commit first. A clear wins over a fault in the same
+clock and drops a kept fault. A clear in the fatal state changes nothing.
 
 Setting ``ENABLE`` is accepted only in the disabled or fatal phase with
 both system ports quiet (no request presented and no response outstanding).
@@ -542,7 +549,7 @@ Word   Fields
        ``device_repeat``, 19 ``abandoned``, 20 ``no_slot``, 21 ``passed``
 3      kind's value: the new ``COMMIT_SEQ`` (checkpoint), the committed
        slot's sequence number (rollback), the byte address (drain error),
-       the word index (slot fixed), the injected bit (self-test)
+       the word index (slot fixed), the injected bit (self-test), 0 (fatal)
 ====== ==================================================================
 
 ====== ================= ======================================================
