@@ -8,6 +8,7 @@ LS_LINT_TARGETS := lint-lockstep
 LS_ELAB_TARGETS := elab-lockstep
 
 include dv/lockstep/tests.mk
+include dv/lockstep/mutants.mk
 
 .PHONY: lint-lockstep lint-lockstep-sim lint-lockstep-synth elab-lockstep synth-lockstep
 

@@ -9,7 +9,8 @@ are kept; a new draw only adds rows, and a line already in the table is not
 drawn again. With --unit the draw takes lines of that unit alone, so that
 one unit's share can be topped up after its RTL changes (for example
 --unit dec --count 6 --test test-dec). With --block rt the draw takes the
-remote terminal's units and writes the remote terminal's own table.
+remote terminal's units and writes the remote terminal's own table, and
+with --block ls the lockstep comparator's.
 """
 import argparse
 import csv
@@ -31,6 +32,15 @@ BLOCKS = {
     "rt": {
         "table": "rt_mutants.tsv",
         "units": {unit: ("rtl/rt", f"ep_rt_{unit}*.sv") for unit in ["cmd", "msg", "buf", "host"]},
+    },
+    "ls": {
+        "table": "ls_mutants.tsv",
+        "units": {
+            **{unit: ("rtl/lockstep", f"ep_lockstep_{unit}.sv")
+               for unit in ["replay", "compare", "fetch", "data", "store", "slots", "secded"]},
+            "ckpt": ("rtl/lockstep", "ep_lockstep_ckpt*.sv"),
+            "host": ("rtl/lockstep", "ep_lockstep_host*.sv"),
+        },
     },
 }
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
@@ -75,8 +85,16 @@ def candidates(units):
     for unit, (folder, pattern) in units.items():
         for path in sorted((ROOT / folder).glob(pattern)):
             in_assert = False
+            in_simulation = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 stripped = text.strip()
+                # checks kept out of synthesis are no part of the product
+                if stripped.startswith("`ifndef SYNTHESIS"):
+                    in_simulation = True
+                elif in_simulation and stripped.startswith("`endif"):
+                    in_simulation = False
+                if in_simulation:
+                    continue
                 if "EP_ASSERT" in stripped or "EP_COVER" in stripped:
                     in_assert = stripped.endswith(",") or not stripped.endswith(")")
                     continue

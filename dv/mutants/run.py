@@ -34,6 +34,7 @@ HERE = Path(__file__).resolve().parent
 BLOCKS = {
     "bc": {"tables": "", "filelist": "ep_bc.f", "top": "top/ep_bc.sv", "copy": "m"},
     "rt": {"tables": "rt_", "filelist": "ep_rt.f", "top": "rt/ep_rt.sv", "copy": "rt-m"},
+    "ls": {"tables": "ls_", "filelist": "ep_lockstep.f", "top": "lockstep/ep_lockstep.sv", "copy": "ls-m"},
 }
 
 
