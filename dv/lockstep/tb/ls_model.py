@@ -368,7 +368,6 @@ class LockstepModel:
     fatal_cause: int = 0
     rollbacks_since_commit: int = 0
     fatal_pending: bool = False
-    last_mismatch_known: bool = True
     selftest_running: bool = False
     selftest_status_known: bool = True
     checkpoint_pending: bool = False
@@ -389,7 +388,6 @@ class LockstepModel:
         self.fatal_cause = 0
         self.rollbacks_since_commit = 0
         self.fatal_pending = False
-        self.last_mismatch_known = True
         self.selftest_running = False
         self.selftest_status_known = True
         self.checkpoint_pending = False
@@ -398,14 +396,11 @@ class LockstepModel:
     # host port
 
     def response(self, offset, write):
-        """OKAY or SLVERR for an access, None where the specification does
-        not say (unused offsets inside the map). A refused ENABLE write is
-        decided by write()."""
+        """OKAY or SLVERR for an access. A refused ENABLE write is decided by
+        write()."""
         kind = register_kind(offset)
-        if kind is None:
+        if kind in (None, "HOLE"):
             return SLVERR
-        if kind == "HOLE":
-            return None
         if write and kind in ("LOG", "SLOT"):
             return SLVERR
         return OKAY
@@ -455,6 +450,7 @@ class LockstepModel:
         if not enable_accepted(self.phase, ports_quiet):
             return SLVERR
         self.registers[CONTROL] = 1
+        self.fatal_cause = 0
         self.slot = None
         self.registers[COMMIT_SEQ] = 0
         self.rollbacks_since_commit = 0
@@ -469,8 +465,10 @@ class LockstepModel:
 
     def read(self, offset):
         kind = register_kind(offset)
-        if kind in (None, "HOLE", "WO"):
+        if kind in (None, "HOLE"):
             return None
+        if kind == "WO":
+            return 0
         if offset == CONTROL:
             return 0 if self.fatal else self.registers[CONTROL]
         if offset == STATUS:
@@ -479,8 +477,6 @@ class LockstepModel:
             return None if self.selftest_running else self.registers[SELFTEST]
         if offset == SELFTEST_STATUS:
             return self.registers[SELFTEST_STATUS] if self.selftest_status_known else None
-        if offset == LAST_MISMATCH:
-            return self.registers[LAST_MISMATCH] if self.last_mismatch_known else None
         if REGION_FIRST <= offset < REGION_FIRST + 8 * NUM_REGIONS:
             return self.regions[(offset - REGION_FIRST) // 8][offset >> 2 & 1]
         if COUNTER_FIRST <= offset < COUNTER_FIRST + 4 * NUM_COUNTERS:
@@ -504,10 +500,7 @@ class LockstepModel:
         if self.phase in (DISABLED, FATAL):
             value |= self.phase
             mask |= 0xF
-        if self.fatal:
-            value |= self.fatal_cause << 16
-            mask |= 0xF << 16
-        return value, mask
+        return value | self.fatal_cause << 16, mask | 0xF << 16
 
     def cover(self, name):
         self.covers[name] += 1
@@ -569,7 +562,6 @@ class LockstepModel:
         if cause in (MISMATCH, SELFTEST_CAUSE):
             self._count(MISMATCH_FETCH + group)
             self.registers[LAST_MISMATCH] = bit | group << 8 | 1 << 31
-            self.last_mismatch_known = True
         elif cause in (ALERT_A, ALERT_B):
             self._count(ALERTS)
         elif cause == HALT_TIMEOUT_CAUSE:
@@ -615,10 +607,9 @@ class LockstepModel:
         self.registers[IRQ_STATUS] |= IRQ_SLOT_FIXED
         self._append(LogEntry(EVENT_SLOT_FIXED, time, value=word))
 
-    def selftest_end(self, time, passed, group_seen=0, bit_seen=0, reported=None, logged=True):
-        """End of the self-test armed by the last SELFTEST write. A passed
-        report-mode self-test is counted. `logged` is False where a
-        mismatch-mode self-test leaves no SELFTEST entry."""
+    def selftest_end(self, time, passed, group_seen=0, bit_seen=0, reported=None):
+        """End of the self-test armed by the last SELFTEST write, in either
+        mode. Only a passed report-mode self-test is counted."""
         armed = self.registers[SELFTEST]
         bit = armed & 0xFF
         if reported is None:
@@ -629,13 +620,9 @@ class LockstepModel:
         self.selftest_status_known = True
         if passed and not armed & SELFTEST_REAL:
             self._count(SELFTESTS)
-        if not armed & SELFTEST_REAL:
-            # whether a report-mode self-test also loads LAST_MISMATCH is not specified
-            self.last_mismatch_known = not reported and self.last_mismatch_known
         self.cover("selftest.passed" if passed else "selftest.failed")
         self.registers[IRQ_STATUS] |= IRQ_SELFTEST
-        if logged:
-            self._append(LogEntry(EVENT_SELFTEST, time, passed=passed, value=bit))
+        self._append(LogEntry(EVENT_SELFTEST, time, passed=passed, value=bit))
 
     def selftest_passes(self, time):
         """A self-test whose report matched the armed bit exactly."""
@@ -658,8 +645,7 @@ class LockstepModel:
         if self.fatal_pending and not (entry.kind == EVENT_FATAL and entry.cause == ROLLBACK_LIMIT):
             problems.append(f"{entry} where rollback {self.rollbacks_since_commit} since the commit must "
                             f"enter the fatal state (MAX_ROLLBACKS {self.registers[MAX_ROLLBACKS]})")
-        if entry.kind not in (EVENT_ROLLBACK, EVENT_FATAL, EVENT_SELFTEST) and (entry.cause or entry.group
-                                                                                or entry.bit):
+        if entry.kind not in (EVENT_ROLLBACK, EVENT_FATAL) and (entry.cause or entry.group or entry.bit):
             problems.append(f"{entry} carries a cause, group or bit")
         if entry.kind == EVENT_CHECKPOINT and entry.value != (seq + 1) & 0xFFFFFFFF:
             problems.append(f"{entry} after COMMIT_SEQ {seq}")
@@ -683,6 +669,8 @@ class LockstepModel:
                                 f"(MAX_ROLLBACKS {self.registers[MAX_ROLLBACKS]})")
             if entry.cause == SLOT_ERROR and self.slot is None:
                 problems.append(f"{entry} without a committed slot")
+            if entry.value or entry.group or entry.bit:
+                problems.append(f"{entry} carries a value, group or bit")
         if entry.kind == EVENT_DRAIN_ERROR and entry.value & 3:
             problems.append(f"{entry} address is not a word address")
         if entry.kind == EVENT_SLOT_FIXED:
@@ -727,8 +715,8 @@ class LockstepModel:
                    IRQ_MASK, COMMIT_SEQ, LOG_WR_INDEX, LOG_RD_INDEX, LOG_OVERFLOW]
         offsets += [counter_offset(k) for k in range(NUM_COUNTERS)]
         offsets += [offset for region in range(NUM_REGIONS) for offset in region_offsets(region)]
-        offsets += [offset for offset in (SELFTEST, SELFTEST_STATUS, LAST_MISMATCH)
-                    if self.read(offset) is not None]
+        offsets += [offset for offset in (SELFTEST, SELFTEST_STATUS) if self.read(offset) is not None]
+        offsets.append(LAST_MISMATCH)
         return offsets
 
 
