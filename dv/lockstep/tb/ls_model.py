@@ -927,13 +927,31 @@ class BlockCheck:
                          f"and IRQ_MASK {self.model.registers[IRQ_MASK]:#x}")
         return found
 
-    async def finish_program(self, clocks=200_000):
+    async def checkpoint(self):
+        """Asks for a checkpoint and waits for the next release of core A's
+        halt request. Returns True when it committed, False when it was
+        abandoned and rolled back."""
+        sequence = await self.bench.read(COMMIT_SEQ)
+        await self.write(COMMAND, COMMAND_CHECKPOINT)
+        await self.bench.wait_halt_release()
+        await self.bench.wait_clocks(2)
+        return await self.bench.read(COMMIT_SEQ) != sequence
+
+    async def finish_program(self, clocks=200_000, attempts=4):
         """Waits for the program end, turns the interval timer off and takes
-        a final checkpoint."""
+        a final checkpoint. A host request is used up when its checkpoint
+        starts, so one that is abandoned is asked for again once the cores
+        have run to the end from the restored slot."""
         await self.bench.wait_program_end(clocks)
         self.stop_watch()
         await self.write(CKPT_INTERVAL, 0)
-        await self.bench.checkpoint()
+        for attempt in range(attempts):
+            if attempt:
+                await self.bench.wait_program_end(clocks)
+            if await self.checkpoint():
+                break
+        else:
+            self.fail(f"no final checkpoint committed in {attempts} requests")
         await self.read_log()
 
     async def run_problems(self, expected):

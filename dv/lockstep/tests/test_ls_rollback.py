@@ -59,15 +59,13 @@ async def data_group_byte_enables(dut):
 
 @cocotb.test()
 async def state_group(dut):
-    """Core B's state port returns word 9 with bit 9 inverted during the
-    host's checkpoint: the checkpoint is abandoned and the host's request
-    stays pending, so it runs again after the rollback."""
+    """Core B's state port returns word 9 with bit 9 inverted in the next
+    checkpoint: that checkpoint is abandoned and rolled back."""
     bench, check, expected = await committed_run(dut)
     before, _ = bench.fault_fired()
     bench.arm_fault(FAULT_STATE_READ, 1, word=9, mask=1 << 9)
-    await bench.checkpoint()
-    fired, address_clock = bench.fault_fired()
     await check.finish_program()
+    fired, address_clock = bench.fault_fired()
     group, bit = report_of("state_rdata", 1 << 9)
     if fired != before + 1:
         check.fail("the state read fault did not fire")
