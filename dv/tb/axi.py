@@ -1,12 +1,18 @@
 import random
 
-from cocotb.triggers import Lock, ReadOnly, RisingEdge
+import cocotb
+from cocotb.triggers import Lock, RisingEdge, ValueChange
 
 from bus import resolvable, rising_edges
 from regs import REGS
 
 OKAY = 0
 SLVERR = 2
+
+# end codes of the testbench's handshake logic
+NOT_TAKEN = 1
+NO_RESPONSE = 2
+UNKNOWN = 3
 
 
 class AxiError(Exception):
@@ -37,6 +43,10 @@ def value(signal):
 
 
 class AxiLite:
+    """The master's side of the host port. A transfer's valids are raised
+    here and the testbench top takes the handshakes and the response, so
+    that a transfer wakes this driver at its start and its end only."""
+
     def __init__(self, dut, timeout=4000, backpressure=None, prefix="s_axi_"):
         self.dut = dut
         self.clk = dut.clk
@@ -46,6 +56,11 @@ class AxiLite:
             "awvalid", "awready", "awaddr", "awprot", "wvalid", "wready", "wdata", "wstrb",
             "bvalid", "bready", "bresp", "arvalid", "arready", "araddr", "arprot",
             "rvalid", "rready", "rdata", "rresp")}
+        self.engine = {name: getattr(dut, "host_" + name) for name in (
+            "timeout", "write_go", "write_done", "write_skew", "write_data_second", "write_delay", "write_end",
+            "write_resp", "write_time", "read_go", "read_done", "read_delay", "read_end", "read_resp",
+            "read_data")}
+        self.engine["timeout"].value = timeout
         self.write_lock = Lock()
         self.read_lock = Lock()
         self.last_write_time = None
@@ -58,20 +73,39 @@ class AxiLite:
     async def cycles(self, count):
         await rising_edges(self.clk, count)
 
-    async def _handshake(self, valid, ready, what):
-        for _ in range(self.timeout):
-            await ReadOnly()
-            done = value(self.port[valid]) == 1 and value(self.port[ready]) == 1
-            await RisingEdge(self.clk)
-            if done:
-                return
-        raise AxiError(f"{what}: no handshake in {self.timeout} cycles")
+    async def _finish(self, channel):
+        """Raise go for the channel and return the end code once done moves."""
+        go = self.engine[channel + "_go"]
+        done = self.engine[channel + "_done"]
+        go.value = (int(go.value) + 1) & 0xFFFFFFFF
+        await ValueChange(done)
+        return int(self.engine[channel + "_end"].value)
+
+    async def take(self, write=False, read=False):
+        """Finish transfers whose valids and readies the caller raised on
+        the port in this cycle: each valid drops at its handshake and each
+        response is taken. Returns (end code, bresp) of the write and (end
+        code, rresp, rdata) of the read, None for a channel not asked for."""
+        e = self.engine
+        waits = []
+        if write:
+            e["write_skew"].value = 0
+            e["write_delay"].value = 0
+            waits.append(cocotb.start_soon(self._finish("write")))
+        if read:
+            e["read_delay"].value = 0
+            waits.append(cocotb.start_soon(self._finish("read")))
+        ends = [await wait for wait in waits]
+        written = (ends.pop(0), int(e["write_resp"].value)) if write else None
+        fetched = (ends.pop(0), int(e["read_resp"].value), e["read_data"].value) if read else None
+        return written, fetched
 
     async def write(self, address, data, strb=0xF, expect=OKAY):
         async with self.write_lock:
             await RisingEdge(self.clk)
             await self.cycles(self.backpressure.draw(self.backpressure.valid_gap))
             p = self.port
+            e = self.engine
             p["awaddr"].value = address
             p["awprot"].value = 0
             p["wdata"].value = data & 0xFFFFFFFF
@@ -81,34 +115,18 @@ class AxiLite:
             p[first].value = 1
             if skew == 0:
                 p[second].value = 1
-            pending = {"awvalid": "awready", "wvalid": "wready"}
-            waited = 0
-            while pending:
-                await ReadOnly()
-                taken = [v for v, r in pending.items() if value(p[v]) == 1 and value(p[r]) == 1]
-                await RisingEdge(self.clk)
-                for name in taken:
-                    p[name].value = 0
-                    del pending[name]
-                waited += 1
-                if waited >= skew and second in pending:
-                    p[second].value = 1
-                if waited > self.timeout:
-                    raise AxiError(f"write 0x{address:04x}: address or data not taken")
-            await self.cycles(self.backpressure.draw(self.backpressure.ready_delay))
-            p["bready"].value = 1
-            for _ in range(self.timeout):
-                await ReadOnly()
-                done = value(p["bvalid"]) == 1
-                response = value(p["bresp"]) if done else None
-                time = value(self.dut.chip_time)
-                await RisingEdge(self.clk)
-                if done:
-                    break
-            else:
+            e["write_skew"].value = skew
+            e["write_data_second"].value = int(second == "wvalid")
+            e["write_delay"].value = self.backpressure.draw(self.backpressure.ready_delay)
+            end = await self._finish("write")
+            if end == NOT_TAKEN:
+                raise AxiError(f"write 0x{address:04x}: address or data not taken")
+            if end == NO_RESPONSE:
                 raise AxiError(f"write 0x{address:04x}: no response")
-            p["bready"].value = 0
-            self.last_write_time = time
+            if end == UNKNOWN:
+                raise AxiError(f"write 0x{address:04x}: unknown value on the write channel")
+            response = int(e["write_resp"].value)
+            self.last_write_time = int(e["write_time"].value)
         self._check(f"write 0x{address:04x} = 0x{data & 0xFFFFFFFF:08x}", response, expect)
         return response
 
@@ -117,25 +135,20 @@ class AxiLite:
             await RisingEdge(self.clk)
             await self.cycles(self.backpressure.draw(self.backpressure.valid_gap))
             p = self.port
+            e = self.engine
             p["araddr"].value = address
             p["arprot"].value = 0
             p["arvalid"].value = 1
-            await self._handshake("arvalid", "arready", f"read 0x{address:04x}")
-            p["arvalid"].value = 0
-            await self.cycles(self.backpressure.draw(self.backpressure.ready_delay))
-            p["rready"].value = 1
-            for _ in range(self.timeout):
-                await ReadOnly()
-                done = value(p["rvalid"]) == 1
-                if done:
-                    response = value(p["rresp"])
-                    data = p["rdata"].value
-                await RisingEdge(self.clk)
-                if done:
-                    break
-            else:
+            e["read_delay"].value = self.backpressure.draw(self.backpressure.ready_delay)
+            end = await self._finish("read")
+            if end == NOT_TAKEN:
+                raise AxiError(f"read 0x{address:04x}: no handshake in {self.timeout} cycles")
+            if end == NO_RESPONSE:
                 raise AxiError(f"read 0x{address:04x}: no data")
-            p["rready"].value = 0
+            if end == UNKNOWN:
+                raise AxiError(f"read 0x{address:04x}: unknown value on the read channel")
+            response = int(e["read_resp"].value)
+            data = e["read_data"].value
         self._check(f"read 0x{address:04x}", response, expect)
         if not resolvable(data):
             raise AxiError(f"read 0x{address:04x} returned {data}")

@@ -3,7 +3,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import First, RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
 from bus import PERIOD_PS, LineMonitor, TimeBase, glitch, noise_burst, now_ps, rising_edges
@@ -61,9 +61,9 @@ class Bench:
         self.timebase = TimeBase(dut)
         self.axi = AxiLite(dut, backpressure=backpressure or Backpressure(seed))
         self.host = Host(self.axi)
-        self.lines = [LineMonitor(dut.line_a, 0), LineMonitor(dut.line_b, 1)]
-        self.pins = [LineMonitor(dut.pins_a, 0, strict=True, pins=True),
-                     LineMonitor(dut.pins_b, 1, strict=True, pins=True)]
+        self.lines = [LineMonitor(dut.u_line_a_monitor, 0), LineMonitor(dut.u_line_b_monitor, 1)]
+        self.pins = [LineMonitor(dut.u_pins_a_monitor, 0, strict=True),
+                     LineMonitor(dut.u_pins_b_monitor, 1, strict=True)]
         self.rts = None
         self.log = None
 
@@ -174,14 +174,19 @@ class Bench:
 
 async def run_log_reader(bench, reader, period=20000, step=1000):
     """Drain the log every `period` clocks until reader.running is cleared;
-    a drain is never cut in the middle of an AXI transfer."""
-    waited = 0
+    a drain is never cut in the middle of an AXI transfer. The reader sleeps
+    from drain to drain, and a clear ends it at the next whole `step` of
+    clocks since the last drain."""
     while reader.running:
-        await bench.sleep(step)
-        waited += step
-        if waited >= period:
-            waited = 0
+        begin = now_ps()
+        await First(Timer(period * PERIOD_PS, "step"), reader.stopped.wait())
+        elapsed = now_ps() - begin
+        if reader.running or elapsed >= period * PERIOD_PS:
             await reader.drain()
+            continue
+        rest = -elapsed % (step * PERIOD_PS)
+        if rest:
+            await Timer(rest, "step")
 
 
 def start_log_reader(bench, reader, period=20000):

@@ -3,7 +3,7 @@ import random
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import First, ReadOnly, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 PERIOD_PS = 15625
@@ -48,6 +48,23 @@ async def rising_edges(clk, count):
         await Timer((count - 2) * PERIOD_PS + PERIOD_PS // 2, "step")
     if count > 1:
         await RisingEdge(clk)
+
+
+async def cycles_until(signal, condition, limit):
+    """Cycles from the current clock edge to the first one in which
+    condition holds for signal, or None if it does not hold within limit
+    cycles. Only changes of the signal wake the caller."""
+    begin = now_ps()
+    end = begin + (limit - 1) * PERIOD_PS + PERIOD_PS // 2
+    await ReadOnly()
+    while not condition(signal.value):
+        if now_ps() >= end:
+            return None
+        await First(ValueChange(signal), Timer(end - now_ps(), "step"))
+        if now_ps() >= end:
+            return None
+        await ReadOnly()
+    return -(-(now_ps() - begin) // PERIOD_PS)
 
 
 class TimeBase:
@@ -146,16 +163,6 @@ class Transmission:
     tail_ps: int = 0
 
 
-def level_of(p, n):
-    if p and n:
-        return CLASH
-    if p:
-        return HIGH
-    if n:
-        return LOW
-    return IDLE
-
-
 def decode(edges, start_ps, end_ps, strict=False, rate=1.0):
     """Sample every half-bit at its centre; a strict decode also wants every
     edge on the 32-clock grid of the first sync edge. A sender off the
@@ -200,7 +207,8 @@ def decode(edges, start_ps, end_ps, strict=False, rate=1.0):
         if ones % 2 == 0:
             errors.append("parity")
         mid_target = base + span_ps(SYNC_HALF)
-        near = [t for t in times if abs(t - mid_target) <= 40 * PERIOD_PS]
+        near = times[bisect.bisect_left(times, mid_target - 40 * PERIOD_PS):
+                     bisect.bisect_right(times, mid_target + 40 * PERIOD_PS)]
         mid = min(near, key=lambda t: abs(t - mid_target)) if near else mid_target
         words.append(Word(sync if sync is not None else DATA, data, not errors, base, mid, errors))
     leftover = abs(span - count) > 0.02
@@ -216,32 +224,29 @@ def decode(edges, start_ps, end_ps, strict=False, rate=1.0):
 
 
 class LineMonitor:
-    """Decodes every transmission on a two-bit {p, n} view when it goes idle."""
+    """Decodes every transmission of one bus view once it is idle again. The
+    view's recorder in the testbench top keeps the edges, so the monitor
+    wakes once a transmission."""
 
-    def __init__(self, signal, bus, strict=False, pins=False):
-        self.signal = signal
+    def __init__(self, recorder, bus, strict=False):
+        self.recorder = recorder
         self.bus = bus
         self.strict = strict
-        self.pins = pins
         self.listeners = []
         self.transmissions = []
         self.problems = []
-        self.edges = []
-        self.start_ps = None
         self.task = None
-        self.last_ps = 0
         # bit rate of a sender off nominal, by the start of its transmission
         self.rates = {}
 
-    def sample(self):
-        raw = self.signal.value
-        if not resolvable(raw):
-            return IDLE
-        bits = int(raw)
-        if self.pins:
-            inh, p, n = bits >> 2 & 1, bits >> 1 & 1, bits & 1
-            return IDLE if inh else level_of(p, n)
-        return level_of(bits >> 1 & 1, bits & 1)
+    @property
+    def start_ps(self):
+        """Start of the transmission in progress, None while the view is idle."""
+        return int(self.recorder.start_time.value) if self.recorder.busy.value else None
+
+    @property
+    def last_ps(self):
+        return int(self.recorder.last_time.value)
 
     def start(self):
         self.task = cocotb.start_soon(self.run())
@@ -253,30 +258,21 @@ class LineMonitor:
             self.task = None
 
     async def run(self):
-        level = IDLE
+        recorder = self.recorder
         while True:
-            await self.signal.value_change
-            t = now_ps()
-            new = self.sample()
-            if new == level:
-                continue
-            self.last_ps = t
-            level = new
-            if self.start_ps is None:
-                if new == IDLE:
-                    continue
-                self.start_ps = t
-                self.edges = []
-            self.edges.append((t, new))
-            if new == IDLE:
-                self.finish(t)
+            await ValueChange(recorder.ends)
+            start = int(recorder.start_time.value)
+            count = int(recorder.edges.value)
+            edges = [(start + recorder.offset[k].value, recorder.value[k].value) for k in range(count)]
+            if recorder.overflow.value:
+                self.problems.append((start, f"more than {count} edges in one transmission"))
+            self.finish(start, edges)
 
-    def finish(self, end_ps):
-        rate = self.rates.pop(self.start_ps, 1.0)
-        words, leftover, problems = decode(self.edges, self.start_ps, end_ps, self.strict, rate)
-        item = Transmission(self.bus, self.start_ps, end_ps, self.edges, words, leftover)
-        self.start_ps = None
-        self.edges = []
+    def finish(self, start_ps, edges):
+        end_ps = edges[-1][0]
+        rate = self.rates.pop(start_ps, 1.0)
+        words, leftover, problems = decode(edges, start_ps, end_ps, self.strict, rate)
+        item = Transmission(self.bus, start_ps, end_ps, edges, words, leftover)
         for problem in problems:
             self.problems.append((item.start_ps, problem))
         self.transmissions.append(item)

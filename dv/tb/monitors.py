@@ -1,6 +1,6 @@
 from dataclasses import dataclass
 
-from cocotb.triggers import Lock
+from cocotb.triggers import Event, Lock
 
 from bus import COMMAND
 from model import HealthEntry, decode_result
@@ -41,7 +41,19 @@ class LogReader:
         self.read_index = 0
         self.entries = []
         self.lock = Lock()
+        self.stopped = Event()
         self.running = False
+
+    @property
+    def running(self):
+        return not self.stopped.is_set()
+
+    @running.setter
+    def running(self, value):
+        if value:
+            self.stopped.clear()
+        else:
+            self.stopped.set()
 
     async def drain(self):
         async with self.lock:

@@ -48,6 +48,9 @@ module tb_ep_bc_lane
     s_axi_rready  = 1'b0;
   end
 
+  // handshakes and responses of the python host driver
+  `include "tb_axi_host.svh"
+
   // bus pins of the block
   logic [NumBuses-1:0] tx_p;
   logic [NumBuses-1:0] tx_n;
@@ -110,6 +113,12 @@ module tb_ep_bc_lane
   assign line_b = ({tx_p[1], tx_n[1]} & {2{~tx_inh[1]}}) | rt_b | junk_b;
   assign pins_a = {tx_inh[0], tx_p[0], tx_n[0]};
   assign pins_b = {tx_inh[1], tx_p[1], tx_n[1]};
+
+  // transmissions on the lines and at the pins, for the python monitors
+  tb_line_monitor u_line_a_monitor (.view({1'b0, line_a}));
+  tb_line_monitor u_line_b_monitor (.view({1'b0, line_b}));
+  tb_line_monitor #(.Pins(1'b1)) u_pins_a_monitor (.view(pins_a));
+  tb_line_monitor #(.Pins(1'b1)) u_pins_b_monitor (.view(pins_b));
 
   // transceiver delay, transport so that every edge survives
   logic [1:0] resp_pins;

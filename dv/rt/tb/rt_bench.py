@@ -77,7 +77,7 @@ class RtBench:
         self.peer = TransmittingRt(self, [dut.peer_a, dut.peer_b], "peer", self.seed + 1)
         self.junk = Source(self, [dut.junk_a, dut.junk_b], "junk", self.seed + 2)
         self.pins = PinMonitor(self)
-        self.lines = [LineMonitor(dut.line_a, 0), LineMonitor(dut.line_b, 1)]
+        self.lines = [LineMonitor(dut.u_line_a_monitor, 0), LineMonitor(dut.u_line_b_monitor, 1)]
         self.checker = Checker(dut._log)
         self.events = []
         self.sync_seen = []

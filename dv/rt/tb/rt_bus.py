@@ -151,8 +151,8 @@ class PinMonitor:
 
     def __init__(self, bench):
         self.bench = bench
-        self.monitors = [LineMonitor(bench.dut.pins_a, 0, strict=True, pins=True),
-                         LineMonitor(bench.dut.pins_b, 1, strict=True, pins=True)]
+        self.monitors = [LineMonitor(bench.dut.u_pins_a_monitor, 0, strict=True),
+                         LineMonitor(bench.dut.u_pins_b_monitor, 1, strict=True)]
 
     def start(self):
         for monitor in self.monitors:

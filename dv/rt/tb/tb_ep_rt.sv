@@ -82,6 +82,9 @@ module tb_ep_rt
     s_axi_rready  = 1'b0;
   end
 
+  // handshakes and responses of the python host driver
+  `include "tb_axi_host.svh"
+
   // address straps, driven by the tests
   logic [4:0] rt_addr;
   logic rt_addr_par;
@@ -162,6 +165,12 @@ module tb_ep_rt
   assign line_b = ({tx_p[1], tx_n[1]} & {2{~tx_inh[1]}}) | bc_b | peer_b | junk_b;
   assign pins_a = {tx_inh[0], tx_p[0], tx_n[0]};
   assign pins_b = {tx_inh[1], tx_p[1], tx_n[1]};
+
+  // transmissions on the lines and at the pins, for the python monitors
+  tb_line_monitor u_line_a_monitor (.view({1'b0, line_a}));
+  tb_line_monitor u_line_b_monitor (.view({1'b0, line_b}));
+  tb_line_monitor #(.Pins(1'b1)) u_pins_a_monitor (.view(pins_a));
+  tb_line_monitor #(.Pins(1'b1)) u_pins_b_monitor (.view(pins_b));
 
   /* verilator lint_on UNUSEDSIGNAL */
 
