@@ -1,7 +1,7 @@
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
 
-from axi import OKAY, SLVERR, value
+from axi import OKAY, SLVERR
 from bench import start_log_reader
 from bus import PERIOD_PS
 from frames import (begin_ticks, check_run, finish, good_rts, open_scenario, plain, rng_for, settle)
@@ -184,26 +184,10 @@ async def write_and_read_together(bench, address, data):
         port["araddr"].value = address
         for name in ("awvalid", "wvalid", "arvalid", "bready", "rready"):
             port[name].value = 1
-        pending = {"awvalid": "awready", "wvalid": "wready", "arvalid": "arready"}
-        bresp = rresp = rdata = None
-        for _ in range(200):
-            await ReadOnly()
-            taken = [v for v, r in pending.items() if value(port[v]) and value(port[r])]
-            if bresp is None and value(port["bvalid"]):
-                bresp = value(port["bresp"])
-            if rdata is None and value(port["rvalid"]):
-                rresp, rdata = value(port["rresp"]), value(port["rdata"])
-            await RisingEdge(dut.clk)
-            for name in taken:
-                port[name].value = 0
-                del pending[name]
-            if bresp is not None:
-                port["bready"].value = 0
-            if rdata is not None:
-                port["rready"].value = 0
-            if bresp is not None and rdata is not None and not pending:
-                return bresp, rresp, rdata
-    raise AssertionError(f"write and read of 0x{address:04x} did not both complete")
+        (write_end, bresp), (read_end, rresp, rdata) = await axi.take(write=True, read=True)
+    if write_end or read_end:
+        raise AssertionError(f"write and read of 0x{address:04x} did not both complete")
+    return bresp, rresp, int(rdata)
 
 
 @cocotb.test()

@@ -1,7 +1,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import First, ReadOnly, RisingEdge, Timer, ValueChange
 
 from axi import OKAY, SLVERR
 from bus import PERIOD_PS, now_ps
@@ -24,13 +24,20 @@ READIES = ("s_axi_awready", "s_axi_wready", "s_axi_arready")
 
 
 async def watch_readies(dut, cycles, seen):
-    for _ in range(cycles):
-        await RisingEdge(dut.clk)
+    """Names every ready that is high or unknown in any of the next `cycles`
+    cycles, waking on their changes only."""
+    if cycles <= 0:
+        return
+    readies = {name: getattr(dut, name) for name in READIES}
+    await RisingEdge(dut.clk)
+    end = now_ps() + (cycles - 1) * PERIOD_PS + PERIOD_PS // 2
+    while now_ps() < end:
         await ReadOnly()
-        for name in READIES:
-            value = getattr(dut, name).value
+        for name, signal in readies.items():
+            value = signal.value
             if not value.is_resolvable or int(value):
                 seen.append(name)
+        await First(Timer(end - now_ps(), "step"), *[ValueChange(signal) for signal in readies.values()])
 
 
 async def reset_pulse(bench, low_cycles=6):
@@ -167,23 +174,17 @@ async def access_in_first_cycle_after_reset(dut):
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         rise = bench.now()
-        taken = {}
+        channels = {valid: (getattr(bench.dut, f"host_{name}_taken"), getattr(bench.dut, f"host_{name}_cycle"))
+                    for valid, name in (("awvalid", "aw"), ("wvalid", "w"), ("arvalid", "ar"))}
+        before = {valid: int(count.value) for valid, (count, _) in channels.items()}
+        (write_end, bresp), (read_end, rresp, rdata) = await bench.axi.take(write=True, read=True)
+        taken = {valid: int(cycle.value) - rise for valid, (count, cycle) in channels.items()
+                 if int(count.value) != before[valid]}
         results = {}
-        for cycle in range(64):
-            await ReadOnly()
-            now = bench.now()
-            for valid, ready in (("awvalid", "awready"), ("wvalid", "wready"), ("arvalid", "arready")):
-                if int(port[valid].value) and int(port[ready].value):
-                    taken[valid] = now - rise
-            if int(port["bvalid"].value) and "b" not in results:
-                results["b"] = int(port["bresp"].value)
-            if int(port["rvalid"].value) and "r" not in results:
-                results["r"] = (int(port["rresp"].value), int(port["rdata"].value))
-            await RisingEdge(dut.clk)
-            for valid in taken:
-                port[valid].value = 0
-            if len(results) == 2:
-                break
+        if not write_end:
+            results["b"] = bresp
+        if not read_end:
+            results["r"] = (rresp, int(rdata))
         bench.axi.idle()
         for valid, delay in taken.items():
             checker.expect(delay >= 2, f"{name}: {valid} taken {delay} cycles after rst_ni rose, in reset")

@@ -2,9 +2,10 @@ import random
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import First, ReadOnly, ReadWrite, RisingEdge, Timer, ValueChange
 
 from axi import OKAY, SLVERR
+from bus import PERIOD_PS, now_ps
 from model import Policy, Settings
 from model_corners import CornerScenario
 from monitors import check_ends, check_late_starts, check_one_transmitter, read_counters, schedule_entries
@@ -66,6 +67,65 @@ class Pulse:
 def value(signal):
     sample = signal.value
     return int(sample) if sample.is_resolvable else -1
+
+
+def level_at(levels, time_ps):
+    """The last sample taken at or before time_ps, or the first one."""
+    found = levels[0][1]
+    for time, sample in levels:
+        if time > time_ps:
+            break
+        found = sample
+    return found
+
+
+class HandshakeWatch:
+    """Follows the handshakes of every host channel through the counters of
+    the testbench top, dropping each address or data valid at the edge after
+    its handshake, as the master does."""
+
+    def __init__(self, bench, pulse):
+        self.bench = bench
+        self.pulse = pulse
+        dut = bench.dut
+        self.channels = {name: (getattr(dut, f"host_{name}_taken"), getattr(dut, f"host_{name}_cycle"))
+                         for name, _, _ in CHANNELS}
+        self.counts = {name: int(counter.value) for name, (counter, _) in self.channels.items()}
+
+    def collect(self):
+        port = self.bench.axi.port
+        dut = self.bench.dut
+        pulse = self.pulse
+        for name, (counter, cycle) in self.channels.items():
+            count = int(counter.value)
+            if count == self.counts[name]:
+                continue
+            self.counts[name] = count
+            taken = int(cycle.value)
+            pulse.handshakes.setdefault(name, []).append(taken)
+            if name in ("aw", "w", "ar"):
+                port[name + "valid"].value = 0
+            elif name == "b":
+                pulse.responses.append((taken, "b", value(dut.host_b_resp), None))
+            else:
+                pulse.responses.append((taken, "r", value(dut.host_r_resp), value(dut.host_r_data)))
+
+    async def until_edge(self, cycle, stop=None):
+        """Collect handshakes until the edge that opens `cycle` and return
+        in its read-write phase, after its handshakes; or return at an
+        earlier edge once stop() holds. Returns the cycle of the edge."""
+        bench = self.bench
+        counters = [counter for counter, _ in self.channels.values()]
+        target = bench.timebase.ps(cycle)
+        while now_ps() < target - PERIOD_PS // 2:
+            await First(Timer(target - PERIOD_PS // 2 - now_ps(), "step"), *[ValueChange(c) for c in counters])
+            self.collect()
+            if stop is not None and stop() and now_ps() < target - PERIOD_PS // 2:
+                return bench.now()
+        await RisingEdge(bench.dut.clk)
+        await ReadWrite()
+        self.collect()
+        return cycle
 
 
 class ResetCase:
@@ -258,52 +318,63 @@ class ResetCase:
         probe is served. before_entry runs at the edge that opens the last
         cycle before the core enters reset."""
         bench = self.bench
-        dut = self.dut
-        port = bench.axi.port
         probe = probe or Probe()
         low = low if low is not None else self.rng.randrange(3, 40)
         pulse = await self.fall()
         wanted = {"b": 1 if probe.write else 0, "r": 1 if probe.read else 0}
-        while True:
-            cycle = bench.now()
-            taken = []
-            for name, valid, ready in CHANNELS:
-                valid_value, ready_value = value(port[valid]), value(port[ready])
-                if valid_value == 1 and ready_value == 1:
-                    pulse.handshakes.setdefault(name, []).append(cycle)
-                    taken.append(valid)
-                    if name == "b":
-                        pulse.responses.append((cycle, "b", value(port["bresp"]), None))
-                    if name == "r":
-                        pulse.responses.append((cycle, "r", value(port["rresp"]), value(port["rdata"])))
-                if name in ("aw", "w", "ar"):
-                    pulse.readies.setdefault(cycle, {})[name + "ready"] = ready_value
-                else:
-                    pulse.readies.setdefault(cycle, {})[name + "valid"] = valid_value
-            pulse.pins[cycle] = value(dut.tx_inh)
-            served = all(len([c for c in pulse.handshakes.get(name, []) if c >= pulse.entry]) >= count
-                         for name, count in wanted.items())
-            await RisingEdge(dut.clk)
-            now = bench.now()
-            for valid in taken:
-                if valid in ("awvalid", "wvalid", "arvalid"):
-                    port[valid].value = 0
-            if now == pulse.entry - 1 and before_entry is not None:
-                before_entry()
-            if now == pulse.entry:
-                self.present(probe)
-            if pulse.rise is None:
-                lines_quiet = all(m.start_ps is None and now - bench.timebase.cycle(m.last_ps) > 100
-                                  for m in bench.lines)
-                if now >= pulse.entry + low and lines_quiet:
-                    dut.rst_n.value = 1
-                    pulse.rise = now
-            elif served and now > pulse.leave + 24 or now > pulse.leave + 96:
-                break
-            await ReadOnly()
+        levels = [(now_ps(), self.levels())]
+        recorder = cocotb.start_soon(self.record_levels(levels))
+        watch = HandshakeWatch(bench, pulse)
+
+        def served():
+            return all(len([c for c in pulse.handshakes.get(name, []) if c >= pulse.entry]) >= count
+                       for name, count in wanted.items())
+
+        if before_entry is not None:
+            await watch.until_edge(pulse.entry - 1)
+            before_entry()
+        await watch.until_edge(pulse.entry)
+        self.present(probe)
+
+        # release once both lines have been quiet for 100 clocks
+        candidate = pulse.entry + low
+        while pulse.rise is None:
+            await watch.until_edge(candidate)
+            last = max(bench.timebase.cycle(m.last_ps) for m in bench.lines)
+            if all(m.start_ps is None for m in bench.lines) and candidate - last > 100:
+                self.dut.rst_n.value = 1
+                pulse.rise = candidate
+            else:
+                candidate = max(candidate + 1, last + 101)
+
+        stop = await watch.until_edge(pulse.leave + 25)
+        if not served():
+            stop = await watch.until_edge(pulse.leave + 97, served)
+        recorder.cancel()
+        for cycle in range(pulse.fall, stop):
+            sample = level_at(levels, bench.timebase.ps(cycle))
+            pulse.readies[cycle] = sample["readies"]
+            pulse.pins[cycle] = sample["pins"]
         bench.axi.idle()
         self.judge(pulse, probe)
         return pulse
+
+    def levels(self):
+        """Readies, response valids and tx_inh as they stand."""
+        port = self.bench.axi.port
+        readies = {name + "ready": value(port[name + "ready"]) for name in ("aw", "w", "ar")}
+        readies.update({name + "valid": value(port[name + "valid"]) for name in ("b", "r")})
+        return {"readies": readies, "pins": value(self.bench.dut.tx_inh)}
+
+    async def record_levels(self, levels):
+        """A sample of the levels after every change of one of them, as (time, sample)."""
+        port = self.bench.axi.port
+        signals = [port[name] for name in ("awready", "wready", "arready", "bvalid", "rvalid")]
+        signals.append(self.bench.dut.tx_inh)
+        while True:
+            await First(*[ValueChange(signal) for signal in signals])
+            await ReadOnly()
+            levels.append((now_ps(), self.levels()))
 
     def present(self, probe):
         port = self.bench.axi.port
@@ -513,21 +584,21 @@ async def transfer_in_flight(case, write):
         port["wstrb"].value = 0x3
         port["awvalid"].value = 1
         port["wvalid"].value = 1
-        pending = {"awvalid": "awready", "wvalid": "wready"}
+        pending = {"awvalid": "aw", "wvalid": "w"}
     else:
         port["araddr"].value = REGS.ram(byte)
         port["arvalid"].value = 1
-        pending = {"arvalid": "arready"}
-    for _ in range(200):
-        await ReadOnly()
-        taken = [valid for valid, ready in pending.items() if value(port[valid]) == 1 and value(port[ready]) == 1]
-        await RisingEdge(case.dut.clk)
-        for valid in taken:
-            port[valid].value = 0
-            del pending[valid]
-        if not pending:
-            return byte
-    case.expect(False, "the in-flight access was never taken")
+        pending = {"arvalid": "ar"}
+    counters = {valid: getattr(bench.dut, f"host_{name}_taken") for valid, name in pending.items()}
+    counts = {valid: int(counter.value) for valid, counter in counters.items()}
+    end = now_ps() + 200 * PERIOD_PS + PERIOD_PS // 2
+    while counters and now_ps() < end:
+        await First(Timer(end - now_ps(), "step"), *[ValueChange(counter) for counter in counters.values()])
+        for valid, counter in list(counters.items()):
+            if int(counter.value) != counts[valid]:
+                port[valid].value = 0
+                del counters[valid]
+    case.expect(not counters, "the in-flight access was never taken")
     return byte
 
 
@@ -568,6 +639,36 @@ async def reset_during_axi_write(dut):
 # descriptor commit
 
 
+async def offered_for(bench, lead):
+    """The write offered in this cycle stands for `lead` cycles, its valids
+    dropped at the edge after its address is taken; returns the cycles of
+    the address handshake and the response within them."""
+    dut = bench.dut
+    port = bench.axi.port
+    counters = {name: (getattr(dut, f"host_{name}_taken"), getattr(dut, f"host_{name}_cycle")) for name in ("aw", "b")}
+    counts = {name: int(counter.value) for name, (counter, _) in counters.items()}
+    end = now_ps() + lead * PERIOD_PS
+    address, _ = counters["aw"]
+    while int(address.value) == counts["aw"] and now_ps() < end - PERIOD_PS // 2:
+        await First(Timer(end - PERIOD_PS // 2 - now_ps(), "step"), ValueChange(address))
+        if int(address.value) != counts["aw"]:
+            port["awvalid"].value = 0
+            port["wvalid"].value = 0
+    if now_ps() < end - PERIOD_PS // 2:
+        await Timer(end - PERIOD_PS // 2 - now_ps(), "step")
+    if lead:
+        await RisingEdge(dut.clk)
+        await ReadWrite()
+    early = {}
+    for name, (counter, cycle) in counters.items():
+        if int(counter.value) != counts[name]:
+            early[name] = int(cycle.value)
+    if "aw" in early:
+        port["awvalid"].value = 0
+        port["wvalid"].value = 0
+    return early
+
+
 async def commit_across_reset(case, index, lead):
     """COMMIT_INDEX offered `lead` cycles before the cycle in which rst_ni
     falls (-1: in the cycle after it, the last one before the core enters
@@ -595,17 +696,7 @@ async def commit_across_reset(case, index, lead):
     await RisingEdge(dut.clk)
     if lead >= 0:
         offer()
-        for _ in range(lead):
-            await ReadOnly()
-            now = bench.now()
-            if value(port["awvalid"]) == 1 and value(port["awready"]) == 1:
-                early.setdefault("aw", now)
-            if value(port["bvalid"]) == 1:
-                early.setdefault("b", now)
-            await RisingEdge(dut.clk)
-            if "aw" in early:
-                port["awvalid"].value = 0
-                port["wvalid"].value = 0
+        early = await offered_for(bench, lead)
     pulse = await case.pulse(Probe(), low=rng.randrange(3, 12), before_entry=offer if lead < 0 else None)
     taken = early.get("aw", (pulse.handshakes.get("aw") or [None])[0])
     answered = "b" in early or any(item[1] == "b" and item[0] < pulse.entry for item in pulse.responses)

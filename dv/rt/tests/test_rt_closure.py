@@ -1,6 +1,7 @@
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge, ValueChange
 
+from bus import PERIOD_PS
 from rt_bench import LOG_BASE, LOG_SIZE, open_bench
 from rt_buffers import SINGLE, Config
 from rt_bus import cmd, data
@@ -92,7 +93,8 @@ async def superseded_during_an_illegal_receive(dut):
 
 async def stream_writes(bench, offset, value, until):
     """AXI writes of one register held back to back until `until`, one
-    every three clocks, which the AxiLite driver cannot reach."""
+    every three clocks, which the AxiLite driver cannot reach. The stream
+    ends at the edge of the first address taken in or after `until`."""
     dut = bench.dut
     async with bench.axi.write_lock:
         await RisingEdge(dut.clk)
@@ -103,18 +105,13 @@ async def stream_writes(bench, offset, value, until):
         dut.s_axi_bready.value = 1
         dut.s_axi_awvalid.value = 1
         dut.s_axi_wvalid.value = 1
-        writes = 0
-        while True:
-            await ReadOnly()
-            taken = int(dut.s_axi_awready.value) == 1
-            await RisingEdge(dut.clk)
-            writes += taken
-            if taken and bench.now() >= until:
-                break
+        first = int(dut.host_aw_taken.value)
+        await bench.timebase.wait_until(until, -(PERIOD_PS // 2))
+        await ValueChange(dut.host_aw_taken)
+        writes = (int(dut.host_aw_taken.value) - first) & 0xFFFFFFFF
         dut.s_axi_awvalid.value = 0
         dut.s_axi_wvalid.value = 0
-        for _ in range(8):
-            await RisingEdge(dut.clk)
+        await bench.cycles(8)
         dut.s_axi_bready.value = 0
     return writes
 

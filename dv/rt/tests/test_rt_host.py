@@ -1,8 +1,8 @@
 import cocotb
 from cocotb.handle import Force, Release
-from cocotb.triggers import ReadOnly, RisingEdge
 
 from axi import SLVERR
+from bus import cycles_until
 from rt_bench import LOG_BASE, find_scopes, open_bench
 from rt_buffers import PING_PONG, SINGLE, Config
 from rt_bus import cmd, data
@@ -214,11 +214,8 @@ async def enable_cleared_mid_message(dut):
     await bench.sleep(reply + 1280 * 4 - bench.now())
     await bench.write(REGS.RegCtrl, 0)
     written = bench.now()
-    for clocks in range(12):
-        await ReadOnly()
-        if int(dut.tx_inh.value) & 1:
-            break
-        await RisingEdge(dut.clk)
+    clocks = await cycles_until(dut.tx_inh, lambda pins: int(pins) & 1, 12)
+    clocks = 11 if clocks is None else clocks
     bench.checker.expect(clocks <= 2, f"pins idle {clocks} clocks after the ENABLE clear at {written}")
     bench.model.run(bench.events, until=written)
     bench.events = []

@@ -1,6 +1,7 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from bus import cycles_until
 from rt_bench import find_scopes, open_bench
 from rt_buffers import SINGLE, Config
 from rt_bus import cmd, data
@@ -26,18 +27,11 @@ async def decoder_of_bus(bench, decoders, bus):
 
 async def idle_after_delivery(bench, decoder, bus, window):
     """Clocks from the superseding word's delivery to idle pins of `bus`."""
-    dut = bench.dut
+    pins = bench.dut.pins_b if bus else bench.dut.pins_a
     await RisingEdge(decoder.word_valid_o)
     delivered = bench.now()
-    for clocks in range(window):
-        await ReadOnly()
-        inh = int(dut.tx_inh.value) >> bus & 1
-        p = int(dut.tx_p.value) >> bus & 1
-        n = int(dut.tx_n.value) >> bus & 1
-        if inh and not p and not n:
-            return clocks, delivered
-        await RisingEdge(dut.clk)
-    return window, delivered
+    clocks = await cycles_until(pins, lambda view: int(view) == 0b100, window)
+    return (window if clocks is None else clocks), delivered
 
 
 async def prepare(bench):

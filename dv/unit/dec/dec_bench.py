@@ -70,8 +70,7 @@ class DecoderBench:
     async def reset(self, cycles):
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
-        for _ in range(cycles):
-            await FallingEdge(self.dut.clk)
+        await Timer(cycles * CLOCK_PS, unit="ps")
         self.dut.rst_n.value = 1
 
     def line(self, lead_clocks=200, rate=1.0):
