@@ -428,6 +428,49 @@ mid-bit crossing where the late mid-bit rule looks, every other transition
 120 ns late and the crossing that ends the bit 120 ns early, and requires the
 Manchester error.
 
+Testbench event rule
+--------------------
+
+Each testbench top makes its own clock in SystemVerilog, on the team's
+simulator and on Verilator alike, and no cocotb coroutine wakes on each clock.
+A coroutine waits for the event it needs, such as a valid or a strobe, a
+change of a pin or a line, an AXI handshake or a timer to a time it has
+computed. Work that must look at each clock is done by SystemVerilog in the
+testbench top, which hands Python whole transactions. The rule holds for the
+testbenches of all blocks, the decoder unit bench included, and for a block
+that joins the project from its first testbench.
+
+The bus controller and remote terminal tops hold the following models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Model
+     - Work done every clock or edge
+     - Handed to Python
+   * - ``dv/tb/tb_axi_host.svh``, included in ``tb_ep_bc_lane`` and
+       ``tb_ep_rt``
+     - the handshakes of a host transfer whose valids the driver raised,
+       the ready delay, the response, and a count of the handshakes of
+       every channel
+     - the end code, response, read data and write response cycle of the
+       transfer (``host_*_done`` moves), and the count and last cycle of
+       each channel's handshakes (``host_*_taken``, ``host_*_cycle``)
+   * - ``dv/tb/tb_line_monitor.sv``, four in each top (both lines, both
+       transmit pin views)
+     - the level changes of the view, kept a transmission at a time
+     - the edges of a whole transmission once the view is idle again
+       (``ends`` moves), for the decoder in Python
+
+The host driver ``AxiLite`` sets a transfer's address, data and valids in
+the cycle the transfer starts and then sleeps until the top reports its end.
+A test that drives the host port itself waits on the handshake counts. A
+test that needs a pin level over a window of cycles records its changes and
+reads the level of each cycle from them afterwards. The log reader of the
+bus controller tests sleeps from one drain to the next, 20,000 clocks apart,
+so a long idle stretch costs Python one register read a drain.
+
 Regression run time
 -------------------
 
