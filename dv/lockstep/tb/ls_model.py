@@ -846,6 +846,10 @@ class BlockCheck:
     def fail(self, message):
         self.problems.append(message)
 
+    def fail_unless(self, condition, message):
+        if not condition:
+            self.problems.append(message)
+
     async def write(self, offset, value, ports_quiet=True):
         response = self.model.write(offset, value, ports_quiet)
         await self.bench.write(offset, value, expect=response)
