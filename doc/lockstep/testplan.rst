@@ -20,19 +20,24 @@ Testbench
 File                             Contents
 ================================ =============================================================
 ``tb_ep_lockstep.sv``            clock, reset, time base, the block, both cores, the system
-                                 model, the AXI4-Lite master, the monitors, the replay rule
-                                 assertions and the cycle watchdog
+                                 model, the fault slots, the edge record of halt requests,
+                                 halted flags and core resets, the replay rule check and the
+                                 cycle watchdog
 ``tb_ls_core.sv``                core model of an RV32I subset meeting the core contract, with
                                  fault hooks (register flip, output corruption, state port
                                  corruption, alert, never halt)
 ``tb_ls_system.sv``              memory and device registers, grant delays, latencies up to
                                  ``L``, error responses on chosen addresses, the device
-                                 access log
+                                 access log and the manager rules of both system ports
+``tb_ls_axi.sv``                 AXI4-Lite master, one transfer at a time
+``tb_ls_monitor.sv``             request records (first presented, grant, response) of core
+                                 A's ports and of the system ports
 ``ls_bench.py``                  bring-up, host access, program loading, fault arming,
                                  stored-bit flips, waits, read-back and measurement records
 ``ls_iss.py``                    instruction-set model of the subset
 ``ls_programs.py``               assembler and seeded random program generator
-``ls_model.py``                  reference model of the block
+``ls_model.py``                  reference model of the block, and ``BlockCheck``, which
+                                 keeps the model beside a running testbench
 ================================ =============================================================
 
 Every model that acts in every clock is SystemVerilog in the testbench top:
@@ -40,12 +45,13 @@ the clock, the cores, the memory and devices, the AXI4-Lite master and the
 monitors that measure latencies and phase times. Python hands the testbench
 whole transactions (a program, a fault with its clock, a register access)
 and waits on a done or event strobe, or on a timer to a computed time. No
-Python coroutine wakes on every clock. The watchdog ends a run with
-``$error`` after the number of clocks that the bench states.
+Python coroutine wakes on every clock. The log reader of long runs wakes
+every 400 clocks on a timer. The watchdog ends a run with ``$error`` after
+the number of clocks that the bench states.
 
 The block starts from a random two-state value in every flop. Every run is
-made with ``Stagger`` 2 and ``StateWords`` 40 unless a test names another
-build.
+made with ``Stagger`` 2, ``StateWords`` 40, ``L`` 8 and ``H`` 64 unless the
+build is made with another ``LS_STAGGER``.
 
 Reference model
 ---------------
@@ -68,10 +74,11 @@ the event log and replays the observed entries through the model. Each entry
 is checked against the model's state before it is applied: a checkpoint
 entry must carry the next ``COMMIT_SEQ``, a rollback entry the committed
 sequence number, a cause that can start a rollback, ``no_slot`` exactly when
-no slot is committed, and a first bit inside its group, and a rollback that
-exceeds ``MAX_ROLLBACKS + 1`` since the last commit must be followed by a
-fatal entry with cause ``ROLLBACK_LIMIT``. After the replay every register
-that the model predicts is read and compared.
+no slot is committed, and a first bit inside its group, a fatal entry a
+fatal cause and the value 0, and a rollback that exceeds ``MAX_ROLLBACKS +
+1`` since the last commit must be followed by a fatal entry with cause
+``ROLLBACK_LIMIT``. At the end of a test every register that the model
+predicts is read and compared, with ``irq_o``.
 
 Where a test knows the clock of a fault, the model also predicts the clock
 of the event. The figures are listed below.
@@ -81,17 +88,19 @@ Figure                           Expected
 ================================ ==============================================================
 comparator report                a difference of field ``F`` in bits ``M`` gives the group of
                                  the lowest index of ``M`` in ``F`` and that index
-mismatch                         rollback entry time and ``RB_QUIESCE`` in clock ``t + 3``,
-                                 ``t`` being the clock in which core B drives the difference
-                                 (a core A output corrupted in clock ``c`` gives
-                                 ``t = c + Stagger``)
+mismatch                         rollback entry time ``t + 3``, ``t`` being the clock in which
+                                 core B drives the difference (a core A output corrupted in
+                                 clock ``c`` gives ``t = c + Stagger``)
 alert                            rollback entry time ``a + 1`` for an alert in clock ``a``
-added fetch latency              1 clock
-added load latency               2 clocks
+added fetch latency              1 clock, system request in the clock after the grant
+added load latency               2 clocks, system request in the clock after the grant
 store response                   ``core_data_rvalid_o[0]`` in the clock after the grant
-system request rate              one request per clock on each system port
+system request rate              grants in consecutive clocks on each system port
 checkpoint duration              at most ``StateWords + Stagger + n + L + 16``
 rollback duration                at most ``RESET_HOLD + StateWords + Stagger + n + H + 2L + 32``
+checkpoint phases                ``CKPT_READ`` from the clock after the first with
+                                 ``core_halted_i[0]``, then ``StateWords`` clocks of reads,
+                                 ``Stagger + 3`` of ``CKPT_COMPARE`` and one of ``CKPT_PARITY``
 ================================ ==============================================================
 
 The device accesses that the system model logged are compared with those of
@@ -102,17 +111,25 @@ such runs must equal the number of rollbacks whose entry has
 ``device_repeat`` set and that resumed.
 
 Every test that runs a program ends with a final checkpoint requested by
-the host and compares the memory and the architectural state of both cores
-with the instruction-set model, and the committed slot (read through the
-slot window) with the same state.
+the host. A host request is used up when its checkpoint starts, so a final
+checkpoint that is abandoned is asked for again once the cores have run to
+the end from the restored slot. The memory and the architectural state of
+both cores are then compared with the instruction-set model, and the
+committed slot (read through the slot window) with the same state. After the
+fatal state the program is run again from the reset vector on the memory
+left, and the instruction-set model is run on that memory too.
 
 Cover points
 ------------
 
-A cover point is a name that a test logs when its traffic reached the case,
-as ``cover NAME`` in the simulation log. The tests check their own cover
-points, so a test fails when the case it was written for was not reached.
-The names are listed with the features below.
+A cover point is a name that a test logs, as ``cover NAME COUNT`` in the
+simulation log, when its traffic reached the case. The model counts the
+points of block events (``checkpoint``, ``rollback.cause.CAUSE``,
+``rollback.group.GROUP``, ``rollback.abandoned``, ``rollback.no_slot``,
+``rollback.device_repeat``, ``fatal.CAUSE``, ``drain.error``,
+``slot.corrected``, ``log.overflow``, ``selftest.passed`` and
+``selftest.failed``). A test fails when a cover point that it names was not
+reached.
 
 Normal operation
 ----------------
@@ -124,49 +141,52 @@ Normal operation
    * - Feature or corner case
      - Test
      - Cover point
-   * - loads and stores of every byte-enable pattern (bytes, halves, words
-       at every legal offset) to memory, checked through the final memory
-       and loaded register values
+   * - stores of every byte-enable pattern, then every load form at every
+       legal offset of each stored word, forwarded from the buffer and again
+       from memory after a drain
      - ``test_ls_memory.byte_enables``
      - ``store.be.N`` for each pattern
    * - a load forwarded from several buffered entries of one word, each byte
-       from the youngest entry that holds it
+       from the youngest entry that holds it and the rest from memory
      - ``test_ls_memory.forwarding``
      - ``load.forwarded``
    * - a normal store merges only into the youngest entry, never into an
-       older one, and not after a load granted since that entry was written
+       older one, and not after a load granted since that entry was
+       written, checked by the buffered entries in ``STATUS`` and the order
+       of the drain
      - ``test_ls_memory.merging``
      - ``store.merged``, ``store.not_merged``
    * - a load between two stores to one word sees the first store only
      - ``test_ls_memory.load_between_stores``
      - ``load.between``
    * - code written by the cores is fetched after the checkpoint that
-       drains it, and a fetch never sees a buffered store
+       drains it, and a fetch of a word with a buffered store gets the old
+       word
      - ``test_ls_memory.fetch_written_code``
      - ``fetch.written_code``
-   * - device stores reach the device once each, in program order, only
-       after a checkpoint
+   * - device stores reach the device once each, in program order, inside a
+       halt of core A
      - ``test_ls_device.device_stores``
      - ``device.store``
-   * - two device stores to one address take two entries and both reach
-       the device in order
+   * - two device stores to one address and a third to the same word both
+       reach the device in order
      - ``test_ls_device.same_address_stores``
      - ``device.store_pair``
-   * - an index store and a data store to two device registers reach the
-       device in order
+   * - index and data stores to two device registers with a normal store
+       between them reach the devices in order
      - ``test_ls_device.index_data_pair``
      - ``device.index_data``
-   * - a device load with the buffer empty is granted ``Stagger + 2``
-       clocks after core A first presents it at the earliest, and asks for a
+   * - a device load with the buffer empty is granted no earlier than
+       ``Stagger + 2`` clocks after core A first presents it, and asks for a
        checkpoint
      - ``test_ls_device.device_load_empty_buffer``
      - ``device.load_direct``
-   * - a device load with stores buffered is withdrawn at the halt request,
-       the checkpoint drains the buffer, and the load follows the drain
+   * - a device load with stores buffered is granted only after the drain
+       and after core A presents it again
      - ``test_ls_device.device_load_withdrawn``
      - ``device.load_withdrawn``
-   * - a fetch from a device region is answered with ``err`` and ``rdata`` 0
-       and is never issued
+   * - a fetch from a device region is answered with ``err`` and is never
+       issued
      - ``test_ls_device.device_fetch``
      - ``fetch.device_error``
 
@@ -180,12 +200,12 @@ Checkpoints
    * - Feature or corner case
      - Test
      - Cover point
-   * - the interval timer asks for a checkpoint ``CKPT_INTERVAL`` clocks
-       after ``ENABLE`` and after each commit
+   * - the interval timer asks ``CKPT_INTERVAL`` clocks after ``ENABLE`` and
+       after each commit, the halt request rising at most 4 clocks later
      - ``test_ls_checkpoint.interval``
      - ``checkpoint.interval``
-   * - the store buffer asks at 27 entries, and a store that finds the
-       buffer full is withdrawn at the halt request
+   * - the store buffer asks after the 27th entry, and the drain holds at
+       most 32
      - ``test_ls_checkpoint.high_water``
      - ``checkpoint.high_water``
    * - a device store asks for a checkpoint
@@ -194,14 +214,18 @@ Checkpoints
    * - a device load asks for a checkpoint
      - ``test_ls_checkpoint.device_load``
      - ``checkpoint.device_load``
-   * - the host asks with ``COMMAND`` bit 0, and the request stays pending
-       through a rollback
+   * - the host asks with ``COMMAND`` bit 0, and a request written during a
+       rollback runs after it
      - ``test_ls_checkpoint.host_request``
      - ``checkpoint.host``
-   * - ``CKPT_INTERVAL`` written with 1 is stored as 256 and the program
-       still progresses to its end
+   * - ``CKPT_INTERVAL`` written with 1 is stored as 256 and a random
+       program still runs to its end
      - ``test_ls_checkpoint.short_interval``
      - ``checkpoint.short_interval``
+
+The core model waits for each store's response before its next request, so
+a store never finds the buffer full and the withdrawal of a store at a full
+buffer is not reached.
 
 Rollbacks
 ---------
@@ -213,24 +237,28 @@ Rollbacks
    * - Feature or corner case
      - Test
      - Cover point
-   * - a mismatch in each compared group, each rolled back to the
-       committed slot and ending with the fault-free memory and state, with
-       the group's counter, ``LAST_MISMATCH`` and the log entry. The groups
-       are reached by an ``instr_addr`` bit, a ``data_wdata`` bit, a
-       ``state_rdata`` bit during a checkpoint and a core B that does not
-       halt (``halted``). An alert cannot give a control mismatch, because
-       the alert's own rollback starts first.
-     - ``test_ls_rollback.fetch_group``, ``data_group``, ``state_group``,
-       ``control_group``
-     - ``rollback.group.NAME``
+   * - a mismatch in each compared group, each with the group and first bit
+       in the log entry, the group's counter and ``LAST_MISMATCH``, ending
+       with the fault-free memory and state. The groups are reached by an
+       ``instr_addr`` bit, a ``data_wdata`` bit, two ``data_be`` bits, a
+       ``state_rdata`` bit during a checkpoint and a core B that ignores
+       its halt request out of a rollback's reset (``halted`` alone). An
+       alert cannot give a control mismatch, because the alert's own
+       rollback starts first.
+     - ``test_ls_rollback.fetch_group``, ``data_group``,
+       ``data_group_byte_enables``, ``state_group``, ``control_group``
+     - ``rollback.group.GROUP``
    * - a rollback before the first checkpoint restarts from the reset vector
        with ``no_slot`` set
      - ``test_ls_rollback.before_first_checkpoint``
      - ``rollback.no_slot``
-   * - an alert of either core, cause ``ALERT_A`` or ``ALERT_B``, logged in
-       clock ``a + 1``
+   * - an alert of either core, cause ``ALERT_A`` or ``ALERT_B``
      - ``test_ls_rollback.alerts``
      - ``rollback.cause.ALERT_A``, ``rollback.cause.ALERT_B``
+   * - a mismatch kept through a restore rolls back in the clock after the
+       halt release
+     - ``test_ls_rollback.control_group``
+     - ``rollback.group.control``
 
 Ports, reset and measurements
 -----------------------------
@@ -242,39 +270,59 @@ Ports, reset and measurements
    * - Feature or corner case
      - Test
      - Cover point
-   * - random grant delays on both system ports with a program of loads,
-       stores and fetches
+   * - grants in 40 % of clocks and latencies of 1 to ``L`` on both system
+       ports, two random programs
      - ``test_ls_ports.backpressure``
      - ``port.grant_delay``
-   * - response latencies up to ``L`` on both system ports
+   * - every response ``L`` clocks after its grant on both system ports
      - ``test_ls_ports.slow_responses``
      - ``port.latency_max``
-   * - ``rst_ni`` in mid-traffic, then a program from the start, with an
-       AXI access and a core request in the first clock after the reset
-       ends
-     - ``test_ls_reset.reset_in_traffic``, ``first_clock_after_reset``
+   * - loads answered with ``err``
+     - ``test_ls_ports.load_errors``
+     - ``load.error``
+   * - ``rst_ni`` in mid-traffic: outputs low during the reset, every
+       register at its reset value, the slot window 0, an AXI read at once
+       after the reset, then the program from the start
+     - ``test_ls_reset.reset_in_traffic``
      - ``reset.mid_traffic``
-   * - added fetch latency 1, added load latency 2, one request per clock on
-       each system port
+   * - ``ENABLE`` written at once after ``rst_ni`` rises, core A leaving
+       reset in the clock after the write and core B ``Stagger`` clocks
+       later, and core A's first fetch
+     - ``test_ls_reset.first_clock_after_reset``
+     - ``reset.first_clock``
+   * - added fetch and load latency, store response, grants in consecutive
+       clocks on each system port
      - ``test_ls_timing.latencies``
      - ``measure.latency``
-   * - mismatch report and alert times
+   * - mismatch and alert report clocks
      - ``test_ls_timing.report_time``
      - ``measure.report``
-   * - checkpoint and rollback durations against their bounds
-     - ``test_ls_timing.durations``
+   * - checkpoint durations with responses in the next clock and ``L``
+       clocks after the grant
+     - ``test_ls_timing.checkpoint_duration``,
+       ``checkpoint_duration_slow_port``
      - ``measure.duration``
+   * - rollback duration with ``RESET_HOLD`` 4 and 40
+     - ``test_ls_timing.rollback_duration``
+     - none
+   * - a mismatch and an alert in a drain of about 30 stores: the drain
+       commits, the rollback returns to the new checkpoint within the bound
+       with ``n`` stores
+     - ``test_ls_timing.mismatch_in_drain``, ``alert_in_drain``
+     - ``rollback.after_drain``
 
 Random programs
 ---------------
 
-``test_ls_random`` runs random programs from fixed seeds, each with one
-fault of one kind: a register flip in one core, a one-clock corruption of
-one output field, a corrupted state port read word during a checkpoint, and
-an alert. Each run ends with the fault-free memory and state and exactly one
-rollback. The tests ``register_flip``, ``output_corruption``,
-``state_corruption`` and ``alert`` each run several seeds. Cover points:
-``random.KIND`` and ``rollback.group.NAME``.
+``test_ls_random`` runs random programs from the seeds 101, 102 and 103
+with random backpressure, each with one fault of one kind: a flip of the
+data pointer, the device pointer or the program counter in one core, a
+one-clock corruption of one output field, a corrupted state port read word,
+and an alert. Each run ends with the fault-free memory and state and
+exactly one rollback of the fault's cause. The tests are
+``register_flip``, ``output_corruption``, ``state_corruption`` and
+``alert``. Cover points: ``random.KIND``. The fault campaign of
+``test_ls_campaign`` runs many faults of every kind per program.
 
 Fault paths
 -----------
@@ -286,82 +334,52 @@ Fault paths
    * - Feature or corner case
      - Test
      - Cover point
-   * - a mismatch, an alert and a halt timeout at each checkpoint step up to
-       the parity check abandon the checkpoint, keep the committed slot and
-       drain nothing
-     - ``test_ls_faults.abandon_each_step``
-     - ``abandon.PHASE``
-   * - a mismatch during a drain lets the checkpoint commit and rolls back
-       to the new checkpoint
-     - ``test_ls_faults.mismatch_in_drain``
-     - ``rollback.after_drain``
-   * - one fault gives one rollback for ``Stagger`` 1 to 4 with
-       ``RESET_HOLD`` 1, one build per ``Stagger``
+   * - an alert in every clock and a mismatch in every second clock of a
+       host checkpoint, from the halt request to past the first drain
+       write: abandoned with nothing drained up to ``CKPT_PARITY``, rolled
+       back after the commit from ``CKPT_DRAIN`` on
+     - ``test_ls_faults.alert_at_each_step``, ``mismatch_at_each_step``
+     - ``abandon.PHASE``, ``commit.CKPT_DRAIN``
+   * - one fault gives one rollback with ``RESET_HOLD`` 1, for mismatches
+       and alerts of either core (run with ``LS_STAGGER`` 1 to 4)
      - ``test_ls_faults.one_rollback_per_fault``
      - ``stagger.N``
-   * - the rollback after ``MAX_ROLLBACKS + 1`` since a commit enters the
-       fatal state with cause ``ROLLBACK_LIMIT``, and ``ENABLE`` recovers
+   * - with ``MAX_ROLLBACKS`` 0 the second rollback after a commit enters
+       the fatal state with cause ``ROLLBACK_LIMIT``, and ``ENABLE``
+       recovers
      - ``test_ls_faults.rollback_limit``
      - ``fatal.ROLLBACK_LIMIT``
-   * - an uncorrectable slot word enters the fatal state with cause
+   * - two inverted bits in a slot word enter the fatal state with cause
        ``SLOT_ERROR``, and ``ENABLE`` recovers
      - ``test_ls_faults.slot_uncorrectable``
      - ``fatal.SLOT_ERROR``
-   * - a single-bit slot error is corrected, counted and logged with its
-       word
+   * - an inverted data bit and an inverted check bit are corrected in the
+       slot window and by the restore, counted and logged with their words
      - ``test_ls_faults.slot_corrected``
      - ``slot.corrected``
-   * - a store buffer parity error abandons the checkpoint
+   * - an inverted data bit of a buffered entry abandons the checkpoint for
+       parity with nothing drained
      - ``test_ls_faults.buffer_parity``
      - ``rollback.cause.PARITY``
    * - a drained store answered with ``err`` is lost, counted and logged
-       with its address, and the checkpoint commits
+       with its address before the commit
      - ``test_ls_faults.drain_error``
      - ``drain.error``
-   * - a core that never halts is rolled back by the halt timeout
-     - ``test_ls_faults.never_halts``
+   * - cores that ignore the halt request roll back with cause
+       ``HALT_TIMEOUT`` ``HALT_TIMEOUT`` clocks after the halt request, in
+       ``CKPT_HALT`` and in ``RB_HALT``
+     - ``test_ls_faults.never_halts``, ``halt_timeout_in_rollback``
      - ``rollback.cause.HALT_TIMEOUT``
-   * - ``ENABLE`` cleared at each phase of a checkpoint and of a rollback,
-       a drain in progress committing first, and set again with the ports
-       quiet
-     - ``test_ls_faults.disable_each_phase``
-     - ``disable.PHASE``
 
-Host interface
---------------
+Host interface and enable
+-------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 45 30 25
-
-   * - Feature or corner case
-     - Test
-     - Cover point
-   * - every register's reset value, access type and stored-value rule,
-       SLVERR outside the map and on writes to the log and slot windows
-     - ``test_ls_host.registers``
-     - none
-   * - ``ENABLE`` refused with SLVERR outside the disabled and fatal phases,
-       a write of 1 while set is ignored with OKAY
-     - ``test_ls_host.enable_rules``
-     - ``enable.refused``
-   * - the self-test in report mode passes for a bit of each group and is
-       counted without a rollback
-     - ``test_ls_host.selftest_report``
-     - ``selftest.report``
-   * - the self-test in mismatch mode runs a whole rollback with cause
-       ``SELFTEST``
-     - ``test_ls_host.selftest_mismatch``
-     - ``selftest.mismatch``
-   * - a self-test while the comparison is disabled ends as failed
-     - ``test_ls_host.selftest_disabled``
-     - ``selftest.failed``
-   * - the log ring fills at 16 entries, drops and counts further events,
-       sets the overflow cause, and the counter clear clears
-       ``LOG_OVERFLOW`` and the counters
-     - ``test_ls_host.log_overflow``
-     - ``log.overflow``
-   * - ``irq_o`` follows ``IRQ_STATUS & IRQ_MASK`` one clock later, and
-       ``IRQ_STATUS`` clears by writing 1
-     - ``test_ls_host.interrupts``
-     - ``irq.masked``
+``test_ls_host`` covers every register's reset value, access and
+stored-value rule, the SLVERR cases, each counter and interrupt cause with
+``irq_o`` and the mask, ``LAST_MISMATCH``, the slot window, the log with its
+overflow and ``LOG_RD_INDEX``, the counter clear, the self-test in both modes
+and on bits that must fail, host accesses in each phase, and the AXI port
+during ``rst_ni``. ``test_ls_enable`` clears and sets ``ENABLE`` in every
+phase of a checkpoint and of a rollback, with a slow fetch outstanding, and
+recovers from the fatal state. Both use the reference model through
+``BlockCheck``.
