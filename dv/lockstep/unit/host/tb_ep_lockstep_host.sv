@@ -116,6 +116,113 @@ module tb_ep_lockstep_host;
       .irq_o              (irq)
   );
 
+
+  // reference for the random part: counters, log and interrupt causes from
+  // the specification's tables, applied in the clock the unit takes a write
+  logic                               model_on = 1'b0;
+  logic [NumCounters-1:0][31:0]       model_count;
+  logic [            4:0]             model_wr;
+  logic [            4:0]             model_rd;
+  logic [           15:0]             model_overflow;
+  logic [            7:0]             model_irq;
+  logic [   LogDepth-1:0][ 3:0][31:0] model_log;
+
+  function automatic logic [31:0] info_word(input event_t source);
+    return 32'(source.kind) | 32'(source.cause) << 4 | 32'(source.group) << 8 |
+        32'(source.bit_index) << 10 | 32'(source.device_repeat) << 18 |
+        32'(source.abandoned) << 19 | 32'(source.no_slot) << 20 | 32'(source.pass) << 21;
+  endfunction
+
+  task automatic model_append(input event_t source);
+    if (5'(model_wr - model_rd) < 5'd16) begin
+      model_log[model_wr[3:0]] = {
+        source.value, info_word(source), time_count[63:32], time_count[31:0]
+      };
+      model_wr = model_wr + 1'b1;
+      model_irq[IrqLogBit] = 1'b1;
+    end else begin
+      if (model_overflow != 16'hffff) model_overflow = model_overflow + 1'b1;
+      model_irq[IrqOverflowBit] = 1'b1;
+    end
+  endtask
+
+  task automatic model_count_up(input int k);
+    if (model_count[k] != 32'hffff_ffff) model_count[k] = model_count[k] + 1;
+  endtask
+
+  logic [7:0] model_mask = '0;
+  logic       model_irq_out = 1'b0;
+
+  // the unit's state of this clock against the reference, then one step
+  always @(posedge clk) begin
+    if (model_on) begin
+      logic   [NumIrqCauses-1:0] clear_bits;
+      logic                      clear_counts;
+      event_t                    test_end;
+      check("irq_o", 32'(irq), 32'(model_irq_out));
+      check("IRQ_STATUS state", 32'(u_dut.irq_status_q), 32'(model_irq));
+      check("LOG_WR_INDEX state", 32'(u_dut.log_wr_index), 32'(model_wr));
+      check("LOG_RD_INDEX state", 32'(u_dut.log_rd_index), 32'(model_rd));
+      check("LOG_OVERFLOW state", 32'(u_dut.log_overflow), 32'(model_overflow));
+      for (int k = 0; k < NumCounters; k++) begin
+        check($sformatf("counter %0d state", k), u_dut.counter_q[k], model_count[k]);
+      end
+      model_irq_out = |(model_irq & model_mask);
+      if (u_dut.apply && (u_dut.offset == RegIrqMask)) model_mask = u_dut.op_wdata[7:0];
+      clear_bits   = '0;
+      clear_counts = 1'b0;
+      if (u_dut.apply && (u_dut.offset == RegIrqStatus)) clear_bits = u_dut.op_wdata[7:0];
+      if (u_dut.apply && (u_dut.offset == RegCommand)) clear_counts = u_dut.op_wdata[1];
+      model_irq = model_irq & ~clear_bits;
+      if (event_valid) begin
+        unique case (event_word.kind)
+          EVENT_CHECKPOINT: begin
+            model_count_up(COUNT_CHECKPOINTS);
+            model_irq[IrqCheckpointBit] = 1'b1;
+          end
+          EVENT_ROLLBACK: begin
+            model_count_up(COUNT_ROLLBACKS);
+            model_irq[IrqRollbackBit] = 1'b1;
+            if (event_word.cause inside {CAUSE_MISMATCH, CAUSE_SELFTEST})
+              model_count_up(COUNT_MISMATCH_FETCH + int'(event_word.group));
+            if (event_word.cause inside {CAUSE_ALERT_A, CAUSE_ALERT_B})
+              model_count_up(COUNT_ALERTS);
+            if (event_word.cause == CAUSE_HALT_TIMEOUT) model_count_up(COUNT_HALT_TIMEOUTS);
+            if (event_word.cause == CAUSE_PARITY) model_count_up(COUNT_PARITY_ERRORS);
+          end
+          EVENT_FATAL: begin
+            model_irq[IrqFatalBit] = 1'b1;
+            if (event_word.cause == CAUSE_SLOT_ERROR) model_count_up(COUNT_SLOT_UNCORRECTABLE);
+          end
+          EVENT_DRAIN_ERROR: begin
+            model_count_up(COUNT_DRAIN_ERRORS);
+            model_irq[IrqDrainErrorBit] = 1'b1;
+          end
+          EVENT_SLOT_FIXED: begin
+            model_count_up(COUNT_SLOT_CORRECTED);
+            model_irq[IrqSlotCorrectedBit] = 1'b1;
+          end
+          default: ;
+        endcase
+        model_append(event_word);
+      end
+      if (selftest_done) begin
+        test_end                  = '0;
+        test_end.kind             = EVENT_SELFTEST;
+        test_end.pass             = selftest_passed;
+        test_end.value            = 32'(selftest_bit);
+        model_irq[IrqSelftestBit] = 1'b1;
+        if (selftest_passed && !selftest_real) model_count_up(COUNT_SELFTESTS);
+        model_append(test_end);
+      end
+      if (clear_counts) begin
+        model_count    = '0;
+        model_overflow = '0;
+      end
+      if (u_dut.apply && (u_dut.offset == RegLogRdIndex)) model_rd = u_dut.op_wdata[4:0];
+    end
+  end
+
   task automatic check(input string what, input logic [31:0] got, input logic [31:0] want);
     if (got !== want) begin
       $error("%s: got 0x%08x, expected 0x%08x", what, got, want);
@@ -395,6 +502,96 @@ module tb_ep_lockstep_host;
     expect_read("slot word 3", AxiAddrW'(RegSlotFirst) + 15'd12, 32'ha003);
     expect_read("slot word 39", AxiAddrW'(RegSlotFirst) + 15'd156, 32'ha027);
     expect_read("slot word 40", AxiAddrW'(RegSlotFirst) + 15'd160, 32'd0);
+
+
+    // random events, self-test ends and host writes against the reference
+    expect_write("selftest report mode", AxiAddrW'(RegSelftest), 32'h0000_0011, Okay);
+    expect_write("clear before random", AxiAddrW'(RegCommand), 32'h2, Okay);
+    expect_write("irq clear before random", AxiAddrW'(RegIrqStatus), 32'hff, Okay);
+    read(AxiAddrW'(RegLogWrIndex), data, resp);
+    expect_write("consume before random", AxiAddrW'(RegLogRdIndex), data, Okay);
+    @(negedge clk);
+    model_count    = '0;
+    model_overflow = '0;
+    model_irq      = '0;
+    model_irq_out  = 1'b0;
+    model_mask     = u_dut.irq_mask_q;
+    model_wr       = data[4:0];
+    model_rd       = data[4:0];
+    for (int e = 0; e < LogDepth; e++) begin
+      for (int w = 0; w < 4; w++) begin
+        read(log_word(e, w), model_log[e][w], resp);
+      end
+    end
+    model_on = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      fork
+        begin
+          for (int c = 0; c < 300; c++) begin
+            @(negedge clk);
+            event_valid = ($urandom_range(99) < 45);
+            event_word  = '0;
+            unique case ($urandom_range(
+                4
+            ))
+              0: event_word.kind = EVENT_CHECKPOINT;
+              1: event_word.kind = EVENT_ROLLBACK;
+              2: event_word.kind = EVENT_FATAL;
+              3: event_word.kind = EVENT_DRAIN_ERROR;
+              default: event_word.kind = EVENT_SLOT_FIXED;
+            endcase
+            event_word.cause         = cause_e'($urandom_range(8));
+            event_word.group         = group_e'($urandom_range(3));
+            event_word.bit_index     = 8'($urandom);
+            event_word.device_repeat = 1'($urandom);
+            event_word.abandoned     = 1'($urandom);
+            event_word.no_slot       = 1'($urandom);
+            event_word.value         = $urandom;
+            selftest_done            = ($urandom_range(99) < 10);
+            selftest_passed          = 1'($urandom);
+          end
+          @(negedge clk);
+          event_valid   = 1'b0;
+          selftest_done = 1'b0;
+        end
+        begin
+          for (int c = 0; c < 40; c++) begin
+            unique case ($urandom_range(
+                9
+            ))
+              0: write(AxiAddrW'(RegCommand), 32'h2, resp);
+              1, 2: write(AxiAddrW'(RegIrqStatus), $urandom, resp);
+              3: write(AxiAddrW'(RegIrqMask), $urandom, resp);
+              4: write(AxiAddrW'(RegLogRdIndex), $urandom, resp);
+              5, 6:
+              write(AxiAddrW'(RegLogRdIndex), 32'(model_wr - 5'($urandom_range(12, 16))), resp);
+              default: write(AxiAddrW'(RegLogRdIndex), 32'(model_wr - 5'($urandom_range(4))), resp);
+            endcase
+            repeat ($urandom_range(6)) @(negedge clk);
+          end
+        end
+      join
+      repeat (3) @(negedge clk);
+      for (int k = 0; k < NumCounters; k++) begin
+        expect_read($sformatf("round %0d counter %0d", round, k), counter(counter_e'(k)),
+                    model_count[k]);
+      end
+      expect_read($sformatf("round %0d LOG_WR_INDEX", round), AxiAddrW'(RegLogWrIndex),
+                  32'(model_wr));
+      expect_read($sformatf("round %0d LOG_RD_INDEX", round), AxiAddrW'(RegLogRdIndex),
+                  32'(model_rd));
+      expect_read($sformatf("round %0d LOG_OVERFLOW", round), AxiAddrW'(RegLogOverflow),
+                  32'(model_overflow));
+      expect_read($sformatf("round %0d IRQ_STATUS", round), AxiAddrW'(RegIrqStatus),
+                  32'(model_irq));
+      for (int e = 0; e < LogDepth; e++) begin
+        for (int w = 0; w < 4; w++) begin
+          expect_read($sformatf("round %0d entry %0d word %0d", round, e, w), log_word(e, w),
+                      model_log[e][w]);
+        end
+      end
+    end
+    model_on = 1'b0;
 
     repeat (5) @(posedge clk);
     if (errors == 0) begin
