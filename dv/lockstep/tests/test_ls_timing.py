@@ -94,9 +94,10 @@ async def report_time(dut):
 
     mismatch = bench.now() + 10
     bench.arm_fault(FAULT_OUTPUT, 1, at=mismatch, field="data_addr", mask=1 << 20)
+    await bench.wait_rollback()
     await bench.wait_halt_release()
     alert = bench.now() + 10
-    bench.arm_fault(FAULT_ALERT, 1, at=alert - 1)
+    bench.arm_fault(FAULT_ALERT, 1, at=alert - 1, slot=1)
     await check.finish_program()
 
     rollbacks = check.rollbacks()
