@@ -423,7 +423,10 @@ class LockstepBench:
     async def checkpoint(self, clocks=20_000):
         """Asks for a checkpoint (COMMAND bit 0) and returns the new
         COMMIT_SEQ once it has committed and the block is back in the run
-        phase. Each wait is on the halt release of core A."""
+        phase. Each wait is on the halt release of core A. A release that
+        commits nothing ended a rollback, which used up the request, so the
+        cores are let run to their stop loop again and the request is made
+        again."""
         sequence = await self.read_reg("COMMIT_SEQ")
         await self.write_reg("COMMAND", 1)
         limit = self.now() + clocks
@@ -432,8 +435,12 @@ class LockstepBench:
                                  "checkpoint commit")
             await self.wait_clocks(2)
             now = await self.read_reg("COMMIT_SEQ")
-            if now != sequence and await self.phase() == "RUN":
+            if await self.phase() != "RUN":
+                continue
+            if now != sequence:
                 return now
+            await self.wait_program_end(max(1, limit - self.now()))
+            await self.write_reg("COMMAND", 1)
         raise BenchError(f"no checkpoint commit within {clocks} clocks")
 
     async def run(self, program, interval=None, arm=None, clocks=200_000):
@@ -557,12 +564,14 @@ class LockstepBench:
         return handle, width
 
     def flip_stored_bit(self, point, bit, index=()):
-        """Inverts one stored bit of the block through a documented fault
+        """Inverts stored bits of the block through a documented fault
         injection point: "slot" (index (slot, word), bit 0 to 38, data in
         31:0 and check in 38:32), "committed", "entry" (index (entry,), a
-        bit of store_entry_t) or "count". Indices that fall in packed
-        dimensions are taken as descending ranges. Returns the new value of
-        the flipped element."""
+        bit of store_entry_t) or "count". bit is one bit or a list of bits
+        of the same element, which are inverted together: two calls on one
+        element in one time step keep only the second. Indices that fall in
+        packed dimensions are taken as descending ranges. Returns the new
+        value of the flipped element."""
         handle, width = self._stored(point)
         index = list(index)
         sizes = list({"slot": (2, self.state_words), "entry": (32,)}.get(point, ()))
@@ -574,7 +583,10 @@ class LockstepBench:
         for value, size in zip(reversed(index), reversed(sizes)):
             position += value * stride
             stride *= size
-        number = int(handle.value) ^ (1 << (position + bit))
+        bits = [bit] if isinstance(bit, int) else list(bit)
+        number = int(handle.value)
+        for one in bits:
+            number ^= 1 << (position + one)
         handle.value = number
         return number >> position & ((1 << width) - 1) if width else number
 
