@@ -185,6 +185,11 @@ Normal operation
        and after core A presents it again
      - ``test_ls_device.device_load_withdrawn``
      - ``device.load_withdrawn``
+   * - core A's device load address, then core B's, corrupted for one
+       clock at each clock of the hold: no access at the corrupted address,
+       one rollback, and a repeat of the load only with ``device_repeat``
+     - ``test_ls_device.device_load_hold_fault``
+     - ``device.load_hold_fault``, ``rollback.device_repeat``
    * - a fetch from a device region is answered with ``err`` and is never
        issued
      - ``test_ls_device.device_fetch``

@@ -1,8 +1,8 @@
 import cocotb
 
-from ls_bench import LockstepBench
+from ls_bench import FAULT_OUTPUT, LockstepBench
 from ls_iss import run_program
-from ls_model import DEVICE_AREA, EVENT_CHECKPOINT, BlockCheck
+from ls_model import DEVICE_AREA, EVENT_CHECKPOINT, MISMATCH, BlockCheck
 from ls_programs import DATA_BASE, DEVICE_BASE, Assembler, program_from
 
 BASE = 5
@@ -180,3 +180,42 @@ async def device_fetch(dut):
         raise AssertionError("the instruction-set model did not take the fetch error")
     check.model.cover("fetch.device_error")
     await check.conclude(expected)
+
+
+@cocotb.test()
+async def device_load_hold_fault(dut):
+    """Core A's device load address, then core B's, corrupted for one clock
+    at each clock of the hold: the corrupted load never reaches a device,
+    and each run ends with one rollback and the fault-free device accesses."""
+    asm = prologue()
+    asm.load("lw", 20, DEVICE, 12)
+    for _ in range(40):
+        asm.op_imm("addi", 21, 21, 3)
+    asm.stop()
+    program = program_from(asm)
+    expected = run_program(program)
+    check = BlockCheck(LockstepBench(dut), dut._log)
+    await check.start(program)
+    await check.finish_program()
+    presented = device_records(check, False)[0].first - check.enabled_at
+
+    problems = []
+    stagger = check.bench.stagger
+    for core in (0, 1):
+        for delay in range(stagger + 3):
+            bench = LockstepBench(dut)
+            check = BlockCheck(bench, dut._log)
+            await check.start(program)
+            at = check.enabled_at + presented + delay + core * stagger
+            bench.arm_fault(FAULT_OUTPUT, core, at=at, field="data_addr", mask=1 << 4)
+            await check.finish_program()
+            check.expect_rollbacks([dict(cause=MISMATCH)])
+            stray = [access for access in check.device_log() if access.address >> 2 != (DEVICE_BASE + 12) >> 2]
+            check.fail_unless(not stray, f"accesses at corrupted addresses {stray}")
+            check.model.cover("device.load_hold_fault")
+            try:
+                await check.conclude(expected)
+            except AssertionError as error:
+                problems.append(f"core {core} address corrupted {delay} clocks into the hold: {error}")
+    if problems:
+        raise AssertionError("\n".join(problems))
