@@ -57,7 +57,7 @@ module tb_ep_lockstep_host;
 
   always @(posedge clk) time_count <= time_count + 1;
   always @(posedge clk) window_data <= 32'ha000 + 32'(window_index);
-  always @(posedge clk) if (start) start_pulses++;
+  always @(posedge clk) if (start && rst_n) start_pulses++;
 
   ep_lockstep_host #(
       .StateWords(StateWords)
