@@ -56,6 +56,7 @@ STORE_DEPTH = 32
 HIGH_WATER = 27
 MAX_OUTSTANDING = 2
 STORES_AFTER_HALT = 2
+DRAIN_OUTSTANDING = 8
 COMPARE_LATENCY = 2
 SELFTEST_WINDOW = 256
 COUNTER_MAX = (1 << 32) - 1
@@ -217,6 +218,8 @@ def checkpoint_budget(state_words, stagger, stores, latency):
     """Most clocks from the first with core_halted_i[0] high to the first
     with core_halt_req_o[0] low, `stores` entries drained into a port that
     grants in every clock and answers within `latency`."""
+    if latency > DRAIN_OUTSTANDING:
+        raise ValueError(f"no checkpoint bound is given for a system latency of {latency}")
     return state_words + stagger + stores + latency + 16
 
 
