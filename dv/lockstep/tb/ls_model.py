@@ -84,7 +84,7 @@ PHASE_NAMES = ("DISABLED", "RUN", "CKPT_HALT", "CKPT_READ", "CKPT_COMPARE", "CKP
                "FATAL")
 CHECKPOINT_PHASES = (CKPT_HALT, CKPT_READ, CKPT_COMPARE, CKPT_PARITY, CKPT_DRAIN, CKPT_COMMIT)
 ROLLBACK_PHASES = (RB_QUIESCE, RB_RESET, RB_HALT, RB_RESTORE, RB_RELEASE)
-# a fault in these phases abandons the checkpoint; from the drain on it commits first
+# a fault in these phases abandons the checkpoint, and from the drain on it commits first
 ABANDONING_PHASES = (CKPT_HALT, CKPT_READ, CKPT_COMPARE, CKPT_PARITY)
 
 # causes
