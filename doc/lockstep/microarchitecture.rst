@@ -191,7 +191,9 @@ is outstanding and no response of core A is pending.
 
 In ``drain_i`` the slice takes the store buffer's drain writes instead of
 core A's requests, and system responses go to the store buffer. The system
-port sees a write only in ``drain_i``.
+port sees a write only in ``drain_i``. Up to 8 drain writes can then be in
+flight, as the store buffer allows, and the count of system transactions
+behind ``quiet_o`` is sized for them.
 
 The core and system ports carry the block's names without the core index
 (``core_req_i``, ``core_we_i``, ``core_be_i``, ``core_addr_i``,

@@ -55,6 +55,7 @@ module ep_lockstep_data
   localparam int unsigned HoldClocks = Stagger + CompareLatency;
   localparam int unsigned HoldAgeW = $clog2(HoldClocks + 1);
   localparam int unsigned PendingW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned SysCountW = $clog2(DrainOutstanding + 1);
 
   // request decode
   data_req_t request;
@@ -178,15 +179,15 @@ module ep_lockstep_data
   assign sys_wdata_o = slice_q.wdata;
 
   // system transactions in flight
-  logic [PendingW-1:0] sys_outstanding_q;
+  logic [SysCountW-1:0] sys_outstanding_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sys_outstanding_q <= '0;
     end else if ((sys_req_o && sys_gnt_i) && !sys_rvalid_i) begin
-      sys_outstanding_q <= sys_outstanding_q + PendingW'(1);
+      sys_outstanding_q <= sys_outstanding_q + SysCountW'(1);
     end else if (!(sys_req_o && sys_gnt_i) && sys_rvalid_i) begin
-      sys_outstanding_q <= sys_outstanding_q - PendingW'(1);
+      sys_outstanding_q <= sys_outstanding_q - SysCountW'(1);
     end
   end
 
@@ -359,7 +360,9 @@ module ep_lockstep_data
   // system port
   `EP_ASSERT(SysHeld_A, sys_req_o && !sys_gnt_i |=> sys_req_o && $stable
                         ({sys_we_o, sys_be_o, sys_addr_o, sys_wdata_o}))
-  `EP_ASSERT(SysOutstanding_A, sys_outstanding_q <= PendingW'(MaxOutstanding))
+  `EP_ASSERT(
+      SysOutstanding_A,
+      sys_outstanding_q + SysCountW'(sys_req_o) <= SysCountW'(drain_i ? DrainOutstanding : MaxOutstanding))
   `EP_ASSERT(SysResponseExpected_A, sys_rvalid_i |-> sys_outstanding_q != '0)
   `EP_ASSERT(SysWriteInDrain_A, sys_req_o && sys_we_o |-> drain_i)
   `EP_ASSERT(DeviceLoadChecked_A, sys_req_o && !sys_we_o && slice_device |-> slice_checked_q)

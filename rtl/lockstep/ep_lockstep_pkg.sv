@@ -270,4 +270,9 @@ package ep_lockstep_pkg;
     return hit;
   endfunction
 
+  // most drain writes outstanding on the system data port
+  // The checkpoint and rollback bounds hold while the system answers within
+  // this many clocks of its grant.
+  localparam int unsigned DrainOutstanding = 8;
+
 endpackage

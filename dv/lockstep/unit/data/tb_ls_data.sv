@@ -6,7 +6,8 @@ module tb_ls_data
     parameter int unsigned Stagger = 2,
     parameter int unsigned Seed = 1,
     parameter int unsigned Clocks = 20000,
-    parameter bit FastSystem = 1'b0
+    parameter bit FastSystem = 1'b0,
+    parameter int unsigned FixedLatency = 0
 );
 
   localparam int unsigned Words = 16;
@@ -199,6 +200,19 @@ module tb_ls_data
     return result;
   endfunction
 
+  // one write a clock, with latency + 1 - DrainOutstanding idle clocks after
+  // every DrainOutstanding writes when the latency is DrainOutstanding or more
+  function automatic int unsigned drain_limit(int unsigned entries);
+    int unsigned latency;
+    int unsigned idle;
+    latency = (FixedLatency != 0) ? FixedLatency : 1;
+    idle = 0;
+    if (entries != 0 && latency >= DrainOutstanding) begin
+      idle = (entries - 1) / DrainOutstanding * (latency + 1 - DrainOutstanding);
+    end
+    return entries + idle + latency + 2;
+  endfunction
+
   task automatic fail(string what);
     errors++;
     $display("tb_ls_data: clock %0d: %s", clock_count, what);
@@ -298,10 +312,14 @@ module tb_ls_data
         op.word = sys_addr[31:2];
         op.wdata = sys_wdata;
         op.ready = cycle + 1 + (FastSystem ? 0 : $urandom_range(MaxLatency - 1));
+        if (FixedLatency != 0) op.ready = cycle + FixedLatency;
         if (sys_queue.size() != 0 && op.ready < sys_queue[$].ready) op.ready = sys_queue[$].ready;
         if (op.we && !drain) fail("system write outside a drain");
         if (sys_addr[1:0] != 2'b00) fail("system address not word aligned");
         sys_queue.push_back(op);
+      end
+      if (sys_queue.size() > (drain ? DrainOutstanding : MaxOutstanding)) begin
+        fail($sformatf("%0d system requests outstanding", sys_queue.size()));
       end
 
       // added latencies
@@ -429,7 +447,7 @@ module tb_ls_data
         end
         DRAIN: begin
           if (drain_done) begin
-            if (FastSystem && cycle - drain_begin > drain_entries + 3) begin
+            if (FastSystem && cycle - drain_begin > drain_limit(drain_entries)) begin
               fail($sformatf("drain of %0d took %0d clocks", drain_entries, cycle - drain_begin));
             end
             if (!empty || count != 0) fail("buffer not empty after the drain");
