@@ -103,9 +103,10 @@ The system must grant and answer with ``gnt`` and ``rvalid`` as stated and
 answer every request within ``L`` clocks of its grant, a bound the
 integrator states. The system ports must be reset together with the block,
 because a response to a request from before ``rst_ni`` would otherwise be
-taken as the answer to a later request. The block never has more than 2
-requests outstanding on a system port, and its system request outputs come
-from flops.
+taken as the answer to a later request. The block has at most 2 requests
+outstanding on the instruction port, and at most 2 of core A's loads on the
+data port. A checkpoint drain has at most 8 writes outstanding on the data
+port. The system request outputs come from flops.
 
 Replay rule
 ~~~~~~~~~~~
@@ -285,7 +286,7 @@ clock.
 A checkpoint takes at most ``StateWords + Stagger + n + L + 16`` clocks from
 the first clock with ``core_halted_i[0]`` high to the first clock with
 ``core_halt_req_o[0]`` low, where ``n`` stores are drained into a system
-port that grants in every clock.
+port that grants in every clock and has an ``L`` of 8 or less.
 
 Rollback
 --------

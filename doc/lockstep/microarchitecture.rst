@@ -264,11 +264,15 @@ count, so each equals its condition on ``count_q`` in the same clock
 (``highwater_o`` at 27 entries and more).
 
 The drain presents entries 0 to ``count_q - 1`` in order, keeps the word
-addresses of the two outstanding writes for the error report, and ends with
-``drain_done_o`` in the clock after the last response, when the buffer is
-emptied. A write may be presented while two are outstanding if one is
-answered in the same clock, so the drain keeps one write a clock going into
-a system that answers in the clock after its grant. ``drain_error_o`` with
+addresses of its outstanding writes in a FIFO of ``DrainOutstanding`` (8)
+places for the error report, and ends with ``drain_done_o`` in the clock
+after the last response, when the buffer is emptied. A write is outstanding
+from its ``drain_gnt_i`` to its ``drain_rvalid_i``, including the clock it
+waits in the data path's slice. A write may be presented while 8 are
+outstanding if one is answered in the same clock. The drain therefore keeps
+one write a clock going into a system that answers within 7 clocks of its
+grant. With a latency of 8 clocks one clock is left idle after every 8
+writes, which adds 3 clocks to a drain of 32 entries. ``drain_error_o`` with
 ``drain_error_addr_o`` follows each errored response by one clock, so the
 last write's error comes with ``drain_done_o``. A ``drain_start_i`` with the
 buffer empty gives ``drain_done_o`` in the next clock. ``flush_i`` empties

@@ -32,7 +32,8 @@ module ep_lockstep_store
 
   localparam int unsigned ByteW = 8;
   localparam int unsigned ForwardDepth = 2;
-  localparam int unsigned DrainOutstandingW = 2;
+  localparam int unsigned DrainCountW = $clog2(DrainOutstanding + 1);
+  localparam int unsigned DrainSlotW = $clog2(DrainOutstanding);
 
   store_entry_t                   entry_q [StoreDepth];
   logic         [StoreCountW-1:0] count_q;
@@ -182,27 +183,30 @@ module ep_lockstep_store
   end
 
   // drain
-  logic                               drain_active_q;
-  logic       [      StoreCountW-1:0] drain_index_q;
-  logic       [DrainOutstandingW-1:0] drain_outstanding_q;
-  logic       [DrainOutstandingW-1:0] drain_outstanding_d;
-  word_addr_t                         drain_addr_q        [MaxOutstanding];
-  logic                               drain_finish;
-  logic                               drain_done_q;
-  logic                               drain_error_q;
-  addr_t                              drain_error_addr_q;
+  // A write is counted from the data path's grant, while it still waits in
+  // the slice, to hold the system port to DrainOutstanding writes at any
+  // latency. A system that answers 8 clocks after its grant therefore sees
+  // one idle clock after every 8 writes.
+  logic                    drain_active_q;
+  logic  [StoreCountW-1:0] drain_index_q;
+  logic  [DrainCountW-1:0] drain_outstanding_q;
+  logic  [DrainCountW-1:0] drain_outstanding_d;
+  logic                    drain_finish;
+  logic                    drain_done_q;
+  logic                    drain_error_q;
+  addr_t                   drain_error_addr_q;
 
   assign drain_entry_o = entry_q[drain_index_q[StoreIndexW-1:0]];
   assign drain_req_o = drain_active_q && (drain_index_q < count_q) &&
-                       ((drain_outstanding_q < DrainOutstandingW'(MaxOutstanding)) || drain_rvalid_i);
+                       ((drain_outstanding_q < DrainCountW'(DrainOutstanding)) || drain_rvalid_i);
 
   always_comb begin
     drain_outstanding_d = drain_outstanding_q;
     if (drain_gnt_i) begin
-      drain_outstanding_d = drain_outstanding_d + DrainOutstandingW'(1);
+      drain_outstanding_d = drain_outstanding_d + DrainCountW'(1);
     end
     if (drain_rvalid_i) begin
-      drain_outstanding_d = drain_outstanding_d - DrainOutstandingW'(1);
+      drain_outstanding_d = drain_outstanding_d - DrainCountW'(1);
     end
   end
 
@@ -234,22 +238,32 @@ module ep_lockstep_store
     end
   end
 
-  // addresses of the writes in flight, oldest first
+  // addresses of the writes in flight
+  word_addr_t                  drain_addr_q [DrainOutstanding];
+  logic       [DrainSlotW-1:0] drain_head_q;
+  logic       [DrainSlotW-1:0] drain_tail_q;
+
+  function automatic logic [DrainSlotW-1:0] next_slot(input logic [DrainSlotW-1:0] slot);
+    return (slot == DrainSlotW'(DrainOutstanding - 1)) ? '0 : slot + DrainSlotW'(1);
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int n = 0; n < MaxOutstanding; n++) begin
+      drain_head_q <= '0;
+      drain_tail_q <= '0;
+      for (int n = 0; n < DrainOutstanding; n++) begin
         drain_addr_q[n] <= '0;
       end
+    end else if (flush_i || drain_finish || drain_start_i) begin
+      drain_head_q <= '0;
+      drain_tail_q <= '0;
     end else begin
       if (drain_rvalid_i) begin
-        drain_addr_q[0] <= drain_addr_q[1];
+        drain_head_q <= next_slot(drain_head_q);
       end
       if (drain_gnt_i) begin
-        if ((drain_outstanding_q == '0) || ((drain_outstanding_q == DrainOutstandingW'(1)) && drain_rvalid_i)) begin
-          drain_addr_q[0] <= drain_entry_o.word_addr;
-        end else begin
-          drain_addr_q[1] <= drain_entry_o.word_addr;
-        end
+        drain_addr_q[drain_tail_q] <= drain_entry_o.word_addr;
+        drain_tail_q               <= next_slot(drain_tail_q);
       end
     end
   end
@@ -261,7 +275,7 @@ module ep_lockstep_store
     end else begin
       drain_error_q <= drain_rvalid_i && drain_err_i;
       if (drain_rvalid_i && drain_err_i) begin
-        drain_error_addr_q <= {drain_addr_q[0], 2'b00};
+        drain_error_addr_q <= {drain_addr_q[drain_head_q], 2'b00};
       end
     end
   end
@@ -333,6 +347,20 @@ module ep_lockstep_store
   store_entry_t oldest_entry;
   assign oldest_entry = entry_q[0];
 
+  // entries stay put through a drain, so the oldest write in flight is found
+  // by its index
+  logic       [StoreIndexW-1:0] drain_oldest_index;
+  logic       [DrainCountW-1:0] drain_fill;
+  word_addr_t                   drain_oldest_addr;
+  logic                         drain_addr_full;
+
+  assign drain_oldest_index = StoreIndexW'(drain_index_q - StoreCountW'(drain_outstanding_q));
+  assign drain_fill = (drain_tail_q >= drain_head_q) ?
+      DrainCountW'(drain_tail_q - drain_head_q) :
+      DrainCountW'(DrainOutstanding) - DrainCountW'(drain_head_q - drain_tail_q);
+  assign drain_addr_full = drain_outstanding_q == DrainCountW'(DrainOutstanding);
+  assign drain_oldest_addr = entry_q[drain_oldest_index].word_addr;
+
   // buffer
   `EP_ASSERT(NoPushWhenFull_A, push_i |-> !full_o)
   `EP_ASSERT(CountInRange_A, count_q <= StoreCountW'(StoreDepth))
@@ -358,8 +386,22 @@ module ep_lockstep_store
   `EP_ASSERT(DrainInOrder_A, drain_gnt_i && !flush_i |=> drain_index_q == $past(drain_index_q)
                              + StoreCountW'(1))
   `EP_ASSERT(DrainOnlyInDrain_A, drain_gnt_i |-> drain_active_q && drain_req_o)
-  `EP_ASSERT(DrainOutstanding_A, drain_outstanding_q <= DrainOutstandingW'(MaxOutstanding))
+  `EP_ASSERT(DrainOutstanding_A, drain_outstanding_q <= DrainCountW'(DrainOutstanding))
   `EP_ASSERT(DrainResponseExpected_A, drain_rvalid_i |-> drain_outstanding_q != '0)
+
+  // outstanding write addresses
+  `EP_ASSERT(
+      DrainAddrNoOverflow_A,
+      drain_gnt_i |-> (drain_outstanding_q < DrainCountW'(DrainOutstanding)) || drain_rvalid_i)
+  `EP_ASSERT(DrainAddrNoUnderflow_A,
+             drain_rvalid_i |-> (drain_head_q != drain_tail_q) || drain_addr_full)
+  `EP_ASSERT(DrainAddrFill_A,
+             drain_addr_full ? (drain_head_q == drain_tail_q) : (drain_fill == drain_outstanding_q))
+  `EP_ASSERT(DrainAddrOldest_A, drain_rvalid_i |-> drain_addr_q[drain_head_q] == drain_oldest_addr)
+  `EP_ASSERT(
+      DrainErrorAddr_A,
+      drain_rvalid_i && drain_err_i |=> drain_error_o && (drain_error_addr_o[AddrW-1:2] == $past
+      (drain_oldest_addr)))
   `EP_ASSERT(DrainReqHeld_A, drain_req_o && !drain_gnt_i && !flush_i |=> drain_req_o && $stable
                              (drain_entry_o))
   `EP_ASSERT(DrainDoneEmpty_A, drain_done_o |-> empty_o && (count_q == '0))
@@ -374,7 +416,7 @@ module ep_lockstep_store
   `EP_COVER(ForwardSeveralEntries_C, forward_count_q != '0 && !$onehot0(forward_match_q[0]))
   `EP_COVER(HighWater_C, highwater_o)
   `EP_COVER(Full_C, full_o)
-  `EP_COVER(DrainTwoOutstanding_C, drain_outstanding_q == DrainOutstandingW'(MaxOutstanding))
+  `EP_COVER(DrainAllOutstanding_C, drain_outstanding_q == DrainCountW'(DrainOutstanding))
   `EP_COVER(DrainError_C, drain_error_o)
   `EP_COVER(DrainEmpty_C, drain_start_i && (count_q == '0))
 `endif

@@ -30,7 +30,7 @@ module tb_ls_system #(
     output logic        data_err_o
 );
 
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 8;
   localparam int unsigned ErrorSlots = 8;
 
   // settings that python writes before a run
@@ -286,7 +286,7 @@ module tb_ls_system #(
              data_req_i && !data_gnt_o |=> data_req_i && $stable({data_we_i, data_be_i, data_addr_i, data_wdata_i}),
              clk_i, rst_ni)
   `EP_ASSERT(a_instr_outstanding, instr_outstanding <= 2, clk_i, rst_ni)
-  `EP_ASSERT(a_data_outstanding, data_outstanding <= 2, clk_i, rst_ni)
+  `EP_ASSERT(a_data_outstanding, data_outstanding <= 8, clk_i, rst_ni)
   `EP_ASSERT(a_data_aligned, !data_req_i || data_addr_i[1:0] == 2'b00, clk_i, rst_ni)
 
 endmodule
