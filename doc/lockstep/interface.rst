@@ -28,8 +28,9 @@ Parameter      Default Range   Meaning
 
 Fixed figures: at most 2 outstanding requests on each core port
 (``MaxOutstanding``), at most 2 stores after a halt request
-(``StoresAfterHalt``), a store buffer of 32 entries, 4 device regions, an
-event log of 16 entries and a comparator latency of 2 clocks.
+(``StoresAfterHalt``), at most 8 drain writes outstanding on the system
+data port (``DrainOutstanding``), a store buffer of 32 entries, 4 device
+regions, an event log of 16 entries and a comparator latency of 2 clocks.
 
 Ports
 -----
@@ -265,7 +266,8 @@ The sequence is:
 4. ``CKPT_PARITY``: the parity of every buffered entry is checked in one
    clock.
 5. ``CKPT_DRAIN``: the buffer is written to the system data port in program
-   order, one write a clock while the system grants, and the block waits
+   order, one write a clock while the system grants and fewer than 8 writes
+   are outstanding, and the block waits
    for every response. With an empty buffer the phase lasts at most two
    clocks.
 6. ``CKPT_COMMIT``: the new slot becomes the committed one, ``COMMIT_SEQ``
@@ -324,7 +326,7 @@ also in reset.
 A rollback takes at most ``RESET_HOLD + StateWords + Stagger + n + H + 2L +
 32`` clocks from the clock in which core B drives the differing value to the
 first clock with ``core_halt_req_o[0]`` low, where ``n`` is the drain in
-progress, if any.
+progress, if any, and ``L`` is 8 or less.
 
 A halt timeout in step 3 starts the rollback again from step 1 and counts as
 a new rollback.
