@@ -223,6 +223,10 @@ Checkpoints
        rollback runs after it
      - ``test_ls_checkpoint.host_request``
      - ``checkpoint.host``
+   * - after a rollback the interval counts from the rollback's halt
+       release
+     - ``test_ls_checkpoint.interval_after_rollback``
+     - ``checkpoint.interval``
    * - ``CKPT_INTERVAL`` written with 1 is stored as 256 and a random
        program still runs to its end
      - ``test_ls_checkpoint.short_interval``
@@ -264,6 +268,15 @@ Rollbacks
        halt release
      - ``test_ls_rollback.control_group``
      - ``rollback.group.control``
+   * - a mismatch report and an alert in one clock give one rollback with
+       cause ``MISMATCH``, and alerts of both cores in one clock one with
+       cause ``ALERT_A``
+     - ``test_ls_rollback.mismatch_and_alert_together``
+     - ``rollback.cause.MISMATCH``
+   * - a second alert before core A's reset is ignored, and one during the
+       restore is kept and rolls back in the clock after the halt release
+     - ``test_ls_rollback.second_fault_in_rollback``
+     - ``rollback.cause.ALERT_A``
 
 Ports, reset and measurements
 -----------------------------

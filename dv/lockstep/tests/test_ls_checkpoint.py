@@ -2,8 +2,8 @@ import cocotb
 
 from ls_bench import FAULT_ALERT, LockstepBench
 from ls_iss import run_program
-from ls_model import (CKPT_INTERVAL, COMMAND, COMMAND_CHECKPOINT, EVENT_CHECKPOINT, EVENT_ROLLBACK, HIGH_WATER,
-                      STORE_DEPTH, BlockCheck)
+from ls_model import (ALERT_A, CKPT_INTERVAL, COMMAND, COMMAND_CHECKPOINT, EVENT_CHECKPOINT, EVENT_ROLLBACK,
+                      HIGH_WATER, STORE_DEPTH, BlockCheck)
 from ls_programs import DATA_BASE, DEVICE_BASE, Assembler, program_from, random_program
 
 BASE = 5
@@ -194,4 +194,31 @@ async def short_interval(dut):
     if count < 3:
         check.fail(f"{count} commits with a 256-clock interval")
     check.model.cover("checkpoint.short_interval")
+    await check.conclude(expected)
+
+
+@cocotb.test()
+async def interval_after_rollback(dut):
+    """After a rollback the interval counts from the rollback's halt
+    release."""
+    bench = LockstepBench(dut)
+    check = BlockCheck(bench, dut._log)
+    period = 400
+    program = program_with(lambda asm: None, iterations=600)
+    expected = run_program(program)
+    await check.start(program, interval=period)
+    await bench.wait_clocks(200)
+    bench.arm_fault(FAULT_ALERT, 0, at=bench.now() + 10)
+    await bench.wait_rollback()
+    await bench.wait_halt_release()
+    release = bench.now() - 2
+    await check.finish_program()
+
+    falls = [edge.time for edge in check.edges(0) if edge.kind == "halt_req_fall" and edge.time >= release]
+    rise = first_rise_after(check, falls[0]) if falls else None
+    check.note(f"rollback released at {falls[:1]}, next halt request at {rise}")
+    if rise is None or not 0 <= rise - falls[0] - period <= REQUEST_SLACK:
+        check.fail(f"halt request rose at {rise} for an interval counted from the release at {falls[:1]}")
+    check.expect_rollbacks([dict(cause=ALERT_A)])
+    check.model.cover("checkpoint.interval")
     await check.conclude(expected)

@@ -139,3 +139,51 @@ async def alerts(dut):
                             dict(cause=ALERT_B, time=alert_clock(second + 1), group=0, bit=0)])
     await check.conclude(expected, covers=["rollback.cause.ALERT_A", "rollback.cause.ALERT_B"])
 
+
+
+@cocotb.test()
+async def mismatch_and_alert_together(dut):
+    """A mismatch report and an alert in one clock give one rollback with
+    cause MISMATCH, and alerts of both cores in one clock one with cause
+    ALERT_A."""
+    bench, check, expected = await committed_run(dut, devices=False)
+    difference = bench.now() + LEAD
+    bench.arm_fault(FAULT_OUTPUT, 1, at=difference, field="data_addr", mask=1 << 6)
+    # the alert is high in the clock after its slot fires, which is the report clock
+    bench.arm_fault(FAULT_ALERT, 0, at=difference + 1, slot=1)
+    await bench.wait_rollback()
+    await bench.wait_halt_release()
+    alert = bench.now() + LEAD
+    for core in (0, 1):
+        bench.arm_fault(FAULT_ALERT, core, at=alert - 1, slot=core)
+    await check.finish_program()
+    group, bit = report_of("data_addr", 1 << 6)
+    check.expect_rollbacks([dict(cause=MISMATCH, group=group, bit=bit, time=mismatch_clock(difference)),
+                            dict(cause=ALERT_A, time=alert_clock(alert))])
+    await check.conclude(expected)
+
+
+@cocotb.test()
+async def second_fault_in_rollback(dut):
+    """An alert early in a rollback, before core A's reset, is ignored. An
+    alert of core A during the restore, after its reset, is kept and starts
+    a new rollback in the clock after the halt release. A core in reset
+    cannot raise an alert, so the kept one comes once core A is out of
+    reset."""
+    bench, check, expected = await committed_run(dut, devices=False)
+    await check.write(RESET_HOLD, 16)
+    first = bench.now() + LEAD
+    bench.arm_fault(FAULT_ALERT, 0, at=first - 1)
+    bench.arm_fault(FAULT_ALERT, 1, at=first + 1, slot=1)
+    await bench.wait_rollback()
+    await bench.wait_clocks(2)
+    reset = [edge.time for edge in check.edges(0) if edge.kind == "reset_assert"][-1]
+    kept = reset + 16 + 6
+    bench.arm_fault(FAULT_ALERT, 0, at=kept - 1, slot=2)
+    await bench.wait_halt_release()
+    release = bench.now()
+    await check.finish_program()
+    check.note(f"alerts at {first}, {first + 2} and {kept}, core A reset from {reset}, halt released at {release}")
+    check.expect_rollbacks([dict(cause=ALERT_A, time=alert_clock(first)),
+                            dict(cause=ALERT_A, time=release + 1)])
+    await check.conclude(expected)
