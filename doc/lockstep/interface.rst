@@ -163,7 +163,11 @@ Group   Bits      Outputs, lowest bit first
 ======= ========= =======================================================
 
 Every bit is compared in every clock in which the comparison is enabled,
-whatever the valid bits show. A difference is reported 2 clocks after
+whatever the valid bits show. The comparison is enabled in every phase
+except ``RB_QUIESCE`` and ``STOPPING``, with the delay that the rollback
+section gives. In the disabled and fatal phases both cores are held in
+reset and compare equal, so the comparator and its self-test can be
+checked before ``ENABLE`` is set. A difference is reported 2 clocks after
 core B drives it. The first differing bit is the lowest differing index.
 
 Normal operation
@@ -172,7 +176,7 @@ Normal operation
 After ``rst_ni`` both cores are held in reset with their halt requests low
 and the system ports are idle. When the host sets ``ENABLE``, core A leaves
 reset in the next clock and core B ``Stagger`` clocks later, both from their
-own reset vector, and the comparison is enabled.
+own reset vector.
 
 Fetches
 ~~~~~~~
@@ -537,11 +541,10 @@ The log is a ring of 16 entries in the block. The block writes an entry at
 reads entries from ``LOG_RD_INDEX`` and writes ``LOG_RD_INDEX`` to consume
 them. The ring is full when ``LOG_WR_INDEX - LOG_RD_INDEX`` modulo 32 is 16.
 An event that finds the ring full is dropped and counted in
-``LOG_OVERFLOW``. A ``LOG_RD_INDEX`` write that would make the ring hold
-more than 16 entries is stored as written, and the ring is then empty until
-``LOG_WR_INDEX`` reaches it, because the difference is taken modulo 32 and
-entries are written only while it is below 16. Software must only advance
-``LOG_RD_INDEX`` over entries written.
+``LOG_OVERFLOW``. A ``LOG_RD_INDEX`` write is stored as written. One that
+makes the difference 16 or more leaves the ring full, so every event is
+dropped until software writes ``LOG_RD_INDEX`` again. Software must only
+advance ``LOG_RD_INDEX`` over entries written.
 
 ====== ==================================================================
 Word   Fields

@@ -575,7 +575,7 @@ module ep_lockstep_host
     cause[IrqRollbackBit]      = rollback;
     cause[IrqFatalBit]         = fatal_entry;
     cause[IrqDrainErrorBit]    = kind == EVENT_DRAIN_ERROR;
-    cause[IrqSlotCorrectedBit] = kind == EVENT_SLOT_FIXED;
+    cause[IrqSlotFixedBit] = kind == EVENT_SLOT_FIXED;
     cause[IrqLogBit]           = log_written;
     cause[IrqOverflowBit]      = log_dropped;
     cause[IrqSelftestBit]      = selftest_done_i;

@@ -253,7 +253,7 @@ package ep_lockstep_pkg;
   localparam int unsigned IrqRollbackBit = 1;
   localparam int unsigned IrqFatalBit = 2;
   localparam int unsigned IrqDrainErrorBit = 3;
-  localparam int unsigned IrqSlotCorrectedBit = 4;
+  localparam int unsigned IrqSlotFixedBit = 4;
   localparam int unsigned IrqLogBit = 5;
   localparam int unsigned IrqOverflowBit = 6;
   localparam int unsigned IrqSelftestBit = 7;

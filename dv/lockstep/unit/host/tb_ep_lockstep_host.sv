@@ -200,7 +200,7 @@ module tb_ep_lockstep_host;
           end
           EVENT_SLOT_FIXED: begin
             model_count_up(COUNT_SLOT_CORRECTED);
-            model_irq[IrqSlotCorrectedBit] = 1'b1;
+            model_irq[IrqSlotFixedBit] = 1'b1;
           end
           default: ;
         endcase
