@@ -339,7 +339,8 @@ one-clock corruption of one output field, a corrupted state port read word,
 and an alert. Each run ends with the fault-free memory and state and
 exactly one rollback of the fault's cause. The tests are
 ``register_flip``, ``output_corruption``, ``state_corruption`` and
-``alert``. Cover points: ``random.KIND``. The fault campaign of
+``alert``. Cover points: ``random.KIND``. Other seeds can be run outside CI
+by listing them in the environment variable ``LS_RANDOM_SEEDS``. The fault campaign of
 ``test_ls_campaign`` runs many faults of every kind per program.
 
 Fault paths

@@ -1,3 +1,4 @@
+import os
 import random
 
 import cocotb
@@ -7,7 +8,8 @@ from ls_iss import PC_WORD, STATE_WORDS, run_program
 from ls_model import ALERT_A, ALERT_B, MISMATCH, STATUS, BlockCheck
 from ls_programs import DATA_POINTER, DEVICE_POINTER, random_program
 
-SEEDS = (101, 102, 103)
+# more seeds can be given outside CI, for example LS_RANDOM_SEEDS="104 105 106"
+SEEDS = tuple(int(seed) for seed in os.environ.get("LS_RANDOM_SEEDS", "101 102 103").split())
 OUTPUT_FIELDS = ("instr_addr", "data_addr", "data_wdata", "data_be")
 
 
