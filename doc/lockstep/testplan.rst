@@ -323,10 +323,12 @@ Ports, reset and measurements
    * - rollback duration with ``RESET_HOLD`` 4 and 40
      - ``test_ls_timing.rollback_duration``
      - none
-   * - a mismatch and an alert in a drain of about 30 stores: the drain
-       commits, the rollback returns to the new checkpoint within the bound
-       with ``n`` stores
-     - ``test_ls_timing.mismatch_in_drain``, ``alert_in_drain``
+   * - a mismatch and an alert in a drain of about 30 stores, with write
+       responses in the next clock and ``L`` clocks after the grant: the
+       drain commits, the rollback returns to the new checkpoint within the
+       bound with ``n`` stores
+     - ``test_ls_timing.mismatch_in_drain``, ``alert_in_drain``,
+       ``alert_in_slow_drain``
      - ``rollback.after_drain``
 
 Random programs

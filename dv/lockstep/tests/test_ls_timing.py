@@ -183,12 +183,14 @@ async def rollback_duration(dut):
     await check.conclude(expected)
 
 
-async def drain_fault(dut, arm, cause):
+async def drain_fault(dut, arm, cause, latency=1):
     """Runs the store program once to find the high-water drain, then again
     with a fault armed by arm(bench, clock) in its fifth drain clock. The
     drain commits, the rollback returns to the new checkpoint within the
-    bound with n drained stores, and the run ends fault-free."""
+    bound with n drained stores, and the run ends fault-free. Data responses
+    come `latency` clocks after their grants."""
     bench = LockstepBench(dut)
+    bench.set_backpressure("data", latency=(latency, latency))
     check = BlockCheck(bench, dut._log)
     program = store_program()
     expected = run_program(program)
@@ -238,3 +240,14 @@ async def alert_in_drain(dut):
         return clock
 
     await drain_fault(dut, arm, ALERT_A)
+
+
+@cocotb.test()
+async def alert_in_slow_drain(dut):
+    """An alert in a drain whose writes are answered L clocks after their
+    grants."""
+    def arm(bench, clock):
+        bench.arm_fault(FAULT_ALERT, 0, at=clock - 1)
+        return clock
+
+    await drain_fault(dut, arm, ALERT_A, LockstepBench(dut).latency)
