@@ -176,9 +176,9 @@ Normal operation
        between them reach the devices in order
      - ``test_ls_device.index_data_pair``
      - ``device.index_data``
-   * - a device load with the buffer empty is granted no earlier than
-       ``Stagger + 2`` clocks after core A first presents it, and asks for a
-       checkpoint
+   * - a device load with the buffer empty is granted ``Stagger + 2``
+       clocks after core A first presents it, as soon as core B's copy is
+       reported equal, and asks for a checkpoint
      - ``test_ls_device.device_load_empty_buffer``
      - ``device.load_direct``
    * - a device load with stores buffered is granted only after the drain

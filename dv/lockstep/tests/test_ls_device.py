@@ -96,9 +96,9 @@ async def index_data_pair(dut):
 
 @cocotb.test()
 async def device_load_empty_buffer(dut):
-    """With the buffer empty a device load is granted no earlier than
-    Stagger + 2 clocks after core A first presents it, and asks for a
-    checkpoint."""
+    """With the buffer empty and nothing else pending, a device load is
+    granted as soon as core B's copy is reported equal, Stagger + 2 clocks
+    after core A first presents it, and asks for a checkpoint."""
     bench = LockstepBench(dut)
     check = BlockCheck(bench, dut._log)
     asm = prologue()
@@ -114,8 +114,8 @@ async def device_load_empty_buffer(dut):
     for record in loads:
         wait = record.grant - record.first
         dut._log.info(f"device load presented at {record.first}, granted at {record.grant}, after {wait} clocks")
-        if wait < bench.stagger + 2:
-            check.fail(f"device load granted {wait} clocks after it was presented, at least {bench.stagger + 2}")
+        if wait != bench.stagger + 2:
+            check.fail(f"device load granted {wait} clocks after it was presented, expected {bench.stagger + 2}")
         commits = [entry for entry in check.entries if entry.kind == EVENT_CHECKPOINT]
         if len(commits) < 2 or commits[0].time <= record.grant:
             check.fail("no checkpoint after the device load before the final one")
