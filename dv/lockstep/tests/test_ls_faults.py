@@ -334,8 +334,9 @@ async def never_halts(dut):
     if rollback:
         rise = max(time for time in rises if time < rollback[0].time)
         check.note(f"halt request at {rise}, halt timeout rollback at {rollback[0].time}")
-        check.fail_unless(63 <= rollback[0].time - rise <= 65,
-                          f"halt timeout rollback {rollback[0].time - rise} clocks after the halt request")
+        # CKPT_HALT starts in the clock in which the halt request rises
+        check.fail_unless(rollback[0].time - rise == 64,
+                          f"halt timeout rollback {rollback[0].time - rise} clocks after the halt request, expected 64")
     await check.conclude(expected, covers=["rollback.cause.HALT_TIMEOUT"])
 
 
