@@ -15,7 +15,7 @@ from ls_model import (ALERT_A, ALERT_B, CKPT_INTERVAL, CONTROL, EVENT_CHECKPOINT
                       mismatch_clock, report_of)
 from ls_programs import random_program
 
-CI_SEEDS = (101, 202, 303, 404, 505, 606)
+CI_SEEDS = tuple(range(101, 1701, 100))
 
 OUTPUT_WIDTHS = {"instr_addr": 32, "data_addr": 32, "data_wdata": 32, "data_be": 4, "state_rdata": 32}
 KINDS = ("flip", "output", "state_read", "alert", "no_halt", "no_halt_both", "slot_one", "slot_two", "entry")
@@ -69,13 +69,19 @@ def campaign_seeds():
     return tuple(range(int(first), int(first) + count))
 
 
-def device_problems(expected, observed, entries):
+def device_problems(expected, observed, entries, records=()):
     """Device accesses against the fault-free run, with the loads that each
     rollback marked device_repeat taken out by the log's clocks. Loads are
     placed by clock rather than by value, because a repeated load can equal
-    the next load of the program."""
+    the next load of the program. An access counts from the clock of its
+    grant to core A, one clock before the system port first shows it
+    (records of that port), because a load shown but not yet granted when a
+    rollback starts still reaches the device and is issued again."""
+    shown = {(record.grant, record.address >> 2): record.first for record in records}
     marks = [(entry.time, 1, entry) for entry in entries if entry.kind in (EVENT_CHECKPOINT, EVENT_ROLLBACK)]
-    items = sorted([(access.time, 0, access) for access in observed] + marks, key=lambda item: item[:2])
+    issued = [(shown.get((access.time, access.address >> 2), access.time + 1) - 1, 0, access)
+              for access in observed]
+    items = sorted(issued + marks, key=lambda item: item[:2])
     kept, since, pending, problems = [], [], [], []
     for time, _, item in items:
         if isinstance(item, LogEntry):
@@ -110,7 +116,7 @@ class CampaignCheck(BlockCheck):
 
     async def run_problems(self, expected):
         found = await self.bench.differences(expected, device_loads=False)
-        found += device_problems(expected.device_log, self.device_log(), self.entries)
+        found += device_problems(expected.device_log, self.device_log(), self.entries, self.records("data_sys"))
         for core in (0, 1):
             state = self.bench.core_state(core)
             found += [f"core {core} state word {word} is {value:#x}, expected {expected.state[word]:#x}"
@@ -142,7 +148,7 @@ class Campaign:
         rng = self.rng
         bench = self.bench
         for port in ("instr", "data"):
-            bench.set_backpressure(port, rng.choice((100, 90, 70, 50)), (1, rng.randint(1, bench.latency)))
+            bench.set_backpressure(port, rng.choice((100, 90, 70, 50, 40, 25)), (1, rng.randint(1, bench.latency)))
         bench.set_stores_after_halt(rng.randint(0, 2))
         bench.set_watchdog(0)
         self.interval = rng.choice((256, 400, 700, 1200, 2500))
@@ -152,9 +158,13 @@ class Campaign:
         self.fault_budget = rng.randint(12, 24)
         self.burst = rng.random() < 0.15
 
-    def pick(self):
+    def pick(self, late):
+        """A random fault. An uncorrectable slot word ends the run, so it is
+        kept for the last few faults."""
         rng = self.rng
         kind = rng.choices(KINDS, WEIGHTS)[0]
+        if kind == "slot_two" and not late:
+            kind = "slot_one"
         core = rng.randint(0, 1)
         if kind == "flip":
             return Fault(kind, core, word=rng.randint(1, STATE_WORDS - 1), bit=rng.randrange(32))
@@ -298,7 +308,7 @@ class Campaign:
             if follow or burst_left:
                 fault = Fault("output", rng.randint(0, 1), field="instr_addr", mask=1 << rng.randrange(32))
             else:
-                fault = self.pick()
+                fault = self.pick(injected >= self.fault_budget - 3)
             if await self.inject(fault):
                 self.faults.append(fault)
                 injected += 1

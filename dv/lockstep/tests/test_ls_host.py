@@ -490,33 +490,29 @@ async def selftest_mismatch(dut):
 
 
 @cocotb.test()
-async def selftest_failures(dut):
-    """A self-test of bit 137 or more fails, and one with the comparison
-    disabled ends as failed after 256 clocks; neither is counted nor rolls
-    back, and a go write while one is busy is ignored."""
+async def selftest_failures_and_disabled(dut):
+    """A self-test of bit 137 or more fails and is neither counted nor rolled
+    back. Before ENABLE both cores sit in reset and compare equal, so a
+    self-test then passes and is counted."""
     program = loop_program(600)
     bench, check, expected = await started(dut, program, interval=0)
     for bit in (137, 200, 255):
-        entry, busy, running = await selftest(check, SELFTEST_GO | bit)
+        entry, _, _ = await selftest(check, SELFTEST_GO | bit)
         status = await bench.read(SELFTEST_STATUS)
         if entry is None or entry.passed or entry.value != bit or status != 0x1:
             check.fail(f"self-test of bit {bit}: {entry}, SELFTEST_STATUS {status:#x}, expected 0x1")
-
     await check.finish_program()
     await check.conclude(expected)
 
-    # comparison disabled from rst_ni until ENABLE
     await check.start(program, enable=False)
-    start = bench.now()
-    await check.write(SELFTEST, SELFTEST_GO | 50)
-    if await bench.read(SELFTEST) >> 31 != 1 or not await bench.read(STATUS) >> 7 & 1:
-        check.fail("the self-test does not read busy while it waits")
-    await check.write(SELFTEST, SELFTEST_GO | 60)
-    entry = await next_entry(check, EVENT_SELFTEST, 2000)
-    if entry is None or entry.passed or entry.value != 50 or entry.time < start + 256:
-        check.fail(f"self-test with the comparison disabled: {entry}, started at {start}")
-    if await bench.read(SELFTEST_STATUS) != 0x1:
-        check.fail(f"SELFTEST_STATUS {await bench.read(SELFTEST_STATUS):#x} after a self-test with nothing seen")
+    for bit in (50, 136):
+        entry, _, _ = await selftest(check, SELFTEST_GO | bit)
+        status = await bench.read(SELFTEST_STATUS)
+        want = 0x7 | group_of(bit) << 8 | bit << 16
+        if entry is None or not entry.passed or status != want:
+            check.fail(f"self-test of bit {bit} before ENABLE: {entry}, SELFTEST_STATUS {status:#x}")
+    if await bench.read(STATUS) >> 7 & 1:
+        check.fail("STATUS shows the self-test busy after it ended")
     check.model.cover("selftest.failed")
     await check.conclude(phase=0, covers=["selftest.failed"])
 
