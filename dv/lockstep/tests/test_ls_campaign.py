@@ -124,6 +124,18 @@ class CampaignCheck(BlockCheck):
         return found
 
 
+async def store_nearby(dut, clocks=3):
+    """Whether core A presents a store in any of the next clocks, waited out
+    edge by edge. A store pushes or merges into the buffer a clock or two
+    later, and a buffered entry is not flipped then, because the block's
+    assertions take the older entries as unchanged across a push."""
+    seen = False
+    for _ in range(clocks):
+        await FallingEdge(dut.clk)
+        seen = seen or bool(int(dut.core_data_req.value) & 1 and int(dut.core_data_we.value) & 1)
+    return seen
+
+
 def lowest(mask):
     return (mask & -mask).bit_length() - 1
 
@@ -238,13 +250,13 @@ class Campaign:
         with its halt request low, so that no restore, parity check or drain is
         under way."""
         bench = self.bench
-        await FallingEdge(self.dut.clk)
+        nearby = await store_nearby(self.dut)
         if not self.running():
             return False
         fault.time = bench.now()
         if fault.kind == "entry":
             count = int(self.dut.u_dut.u_store.count_q.value)
-            if count == 0:
+            if count == 0 or nearby:
                 return False
             fault.slot = self.rng.randrange(min(count, STORE_DEPTH))
             bench.flip_stored_bit("entry", fault.bit, (fault.slot,))
@@ -310,6 +322,8 @@ class Campaign:
             else:
                 fault = self.pick(injected >= self.fault_budget - 3)
             if await self.inject(fault):
+                self.check.note(f"fault {fault.kind} core {fault.core} at {fault.time} word {fault.word} "
+                                f"bit {fault.bit} {fault.field or ''} {fault.mask:#x} slot {fault.slot}")
                 self.faults.append(fault)
                 injected += 1
                 burst_left = max(0, burst_left - 1)
@@ -401,10 +415,11 @@ class Campaign:
         def count(*kinds):
             return sum(fired[kind, core] for kind in kinds for core in (0, 1))
 
-        # a never-halting pair that meets a halt already under way can also give a mismatch
+        # a never-halting pair that meets a halt already under way can give a mismatch, and two
+        # single never-halting cores with no halt between them give a halt timeout
         allowed = {MISMATCH: count("flip", "output", "state_read", "no_halt", "no_halt_both"),
                    ALERT_A: fired["alert", 0], ALERT_B: fired["alert", 1],
-                   HALT_TIMEOUT_CAUSE: count("no_halt_both"), PARITY: count("entry")}
+                   HALT_TIMEOUT_CAUSE: count("no_halt_both", "no_halt"), PARITY: count("entry")}
         seen = Counter(entry.cause for entry in rollbacks)
         if len(rollbacks) > sum(fired.values()):
             self.fail(f"{len(rollbacks)} rollbacks from {sum(fired.values())} faults")
@@ -426,7 +441,11 @@ class Campaign:
         """Core A out of reset with its halt request low from start to end,
         and no rollback started from 300 clocks before start to the report."""
         level = {"halt": 0, "reset": 1}
-        for edge in self.check.edges(0):
+        edges = self.check.edges(0)
+        # the edge record keeps the last 1024 edges, so an older window is not judged
+        if not edges or edges[0].time > start - 300:
+            return False
+        for edge in edges:
             if edge.time > end:
                 break
             if edge.kind in ("halt_req_rise", "halt_req_fall"):

@@ -14,7 +14,7 @@ from ls_model import (CKPT_INTERVAL, COMMAND, COMMAND_CHECKPOINT, COMMAND_CLEAR,
                       SELFTEST_CAUSE, SELFTEST_GO, SELFTEST_REAL, SELFTEST_STATUS, SLOT_FIRST, STATUS,
                       BlockCheck, group_of, register_name, stored_value)
 from ls_programs import DATA_BASE, Assembler, program_from
-from test_ls_campaign import committed_image_problems
+from test_ls_campaign import committed_image_problems, store_nearby
 
 ERROR_WORD = DATA_BASE + 0x40
 SELFTEST_BITS = (0, 31, 32, 33, 64, 100, 102, 103, 120, 134, 135, 136)
@@ -306,9 +306,9 @@ async def flip_buffered_entry(check, bit=40):
     """Flips a bit of the newest buffered entry between clock edges."""
     bench, dut = check.bench, check.bench.dut
     for _ in range(200):
-        await FallingEdge(dut.clk)
+        nearby = await store_nearby(dut)
         count = int(dut.u_dut.u_store.count_q.value)
-        if count and int(dut.halt_req_a.value) == 0 and int(dut.core_rst_a.value):
+        if count and int(dut.halt_req_a.value) == 0 and int(dut.core_rst_a.value) and not nearby:
             bench.flip_stored_bit("entry", bit, (count - 1,))
             return
         await bench.wait_clocks(3)
