@@ -212,9 +212,9 @@ clock. An error response is passed on with ``rdata`` as the system gave it.
 
 A device load is never issued before the comparator has checked it. With the
 store buffer empty, the block holds the load ungranted until the comparator
-has reported core B's copy of the request in the clock that core A first
-presented it equal, and core A's request has stayed unchanged in every
-clock since. It is then granted, issued, and a checkpoint is asked for. The
+has reported core B's copy of the request equal, for a clock at or after the
+one in which core A first presented it, and core A's request has stayed
+unchanged in every clock since it was first presented. It is then granted, issued, and a checkpoint is asked for. The
 earliest grant is ``Stagger + 2`` clocks after core A first presents the
 load. The whole request (``we``, ``be``, word address and ``wdata``) is
 compared, and a comparator report ends the hold, so a load still presented
