@@ -559,12 +559,11 @@ The 16 points not reached are these.
      - it needs the log's four-entry queue full when the sequencer posts,
        and no test was found that fills it
 
-Under Verilator the testbench top takes its clock from cocotb, and the 50 ns
-transceiver delay becomes a delay line of three clocks. An edge that reaches
-a line less than 3.125 ns before a clock edge is therefore seen by the
-decoder one clock earlier than on the team's simulator. The bench's writes
-wait for the read-write phase (``COCOTB_TRUST_INERTIAL_WRITES=0``), so that a
-write made on a clock edge is first seen at the next edge on both simulators.
+Verilator builds the testbench tops with timing support, so the clock and
+the 50 ns transceiver delay are the same as on the team's simulator. The
+bench's writes wait for the read-write phase
+(``COCOTB_TRUST_INERTIAL_WRITES=0``), so that a write made on a clock edge is
+first seen at the next edge on both simulators.
 
 Cover points not yet reached
 ----------------------------

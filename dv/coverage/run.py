@@ -18,7 +18,7 @@ TEST_PATHS = [ROOT / "dv/tb", ROOT / "dv/tests", ROOT / "dv/unit"]
 MODULE_TIMEOUT_S = 1800
 
 BUILD_ARGS = [
-    "--coverage-line", "--coverage-user", "--assert",
+    "--coverage-line", "--coverage-user", "--assert", "--timing",
     "--timescale", "1ns/1ps",
     "--x-assign", "unique", "--x-initial", "unique",
     # the rtl is linted by its own target; here warnings are reported, not fatal

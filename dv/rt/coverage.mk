@@ -6,8 +6,7 @@ RT_COV_SEED ?= $(RT_TB_SEED)
 RT_COV_GOAL := 90
 
 RT_COV_ARGS = --build $(RT_COV_BUILD) --modules $(RT_COV_BUILD)/modules.txt --jobs $(RT_COV_JOBS) \
-  --cover-source '' --control dv/coverage/rt_verilator.vlt --test-paths dv/rt/tb:dv/rt/tests:dv/tb:dv/tests:dv/unit \
-  --build-arg=--timing
+  --cover-source '' --control dv/coverage/rt_verilator.vlt --test-paths dv/rt/tb:dv/rt/tests:dv/tb:dv/tests:dv/unit
 
 .PHONY: coverage-rt coverage-rt-build
 

@@ -1,34 +1,12 @@
-import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import First, RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
 from bus import PERIOD_PS, LineMonitor, TimeBase, glitch, noise_burst, now_ps, rising_edges
 from regs import REGS
 from rt import RtSet
-
-clock_task = None
-
-
-def start_clock():
-    """A Verilator build without timing support takes clk as an input of the
-    testbench top, which then holds ClockFromBench, so cocotb drives it, once
-    per test for however many benches share the top. The clock is written at
-    once while writes of the bench wait for the read-write phase
-    (COCOTB_TRUST_INERTIAL_WRITES=0), so that a write made on a clock edge is
-    first seen at the next edge, as on the event-driven simulator."""
-    global clock_task
-    if not hasattr(cocotb.top, "ClockFromBench"):
-        return
-    if os.environ.get("COCOTB_TRUST_INERTIAL_WRITES") != "0":
-        raise RuntimeError("Verilator runs of this bench need COCOTB_TRUST_INERTIAL_WRITES=0")
-    if clock_task is None or clock_task.done():
-        clock = Clock(cocotb.top.clk, PERIOD_PS, "ps", impl="gpi", period_high=(PERIOD_PS + 1) // 2)
-        clock_task = clock.start()
-
 
 class BlockView:
     """The one-block testbench top, whose host port, buses and checks sit in
@@ -51,7 +29,6 @@ class Bench:
     """The block with its clock, time base, sync generator, host and RTs."""
 
     def __init__(self, dut, seed=1, backpressure=None):
-        start_clock()
         if hasattr(dut, "u_lane"):
             dut = BlockView(dut)
         self.dut = dut

@@ -1,30 +1,13 @@
 `timescale 1ns / 1ps
 
-// clk is an input driven by cocotb in a Verilator build without timing support
-`ifdef VERILATOR
-`ifndef VERILATOR_TIMING
-`define EP_TB_CLOCK_INPUT
-`endif
-`endif
-
 module tb_ep_bc
   import ep_common_pkg::*;
 #(
     parameter int unsigned XcvrDelayPs = 50_000
-) (
-`ifdef EP_TB_CLOCK_INPUT
-    input logic clk
-`endif
-);
+) ();
 
   logic rst_n;
 
-`ifdef EP_TB_CLOCK_INPUT
-  // the bench starts a clock on clk when it finds this parameter
-  localparam bit ClockFromBench = 1'b1;
-
-  initial rst_n = 1'b0;
-`else
   // clock, the two halves sum to 15.625 ns at 1 ps precision
   logic clk;
 
@@ -39,7 +22,6 @@ module tb_ep_bc
     #7.813 clk = 1'b1;
     #7.812 clk = 1'b0;
   end
-`endif
 
   // assertions on after the first reset
   tb_ep_assert_enable u_assert_enable (

@@ -1,29 +1,13 @@
 `timescale 1ns / 1ps
 
-// clk is an input driven by cocotb in a Verilator build without timing support
-`ifdef VERILATOR
-`ifndef VERILATOR_TIMING
-`define EP_TB_CLOCK_INPUT
-`endif
-`endif
-
 module tb_ep_bc4
   import ep_common_pkg::*;
 #(
     parameter int unsigned XcvrDelayPs = 50_000
-) (
-`ifdef EP_TB_CLOCK_INPUT
-    input logic clk
-`endif
-);
+) ();
 
   logic rst_n;
 
-`ifdef EP_TB_CLOCK_INPUT
-  localparam bit ClockFromBench = 1'b1;
-
-  initial rst_n = 1'b0;
-`else
   // clock, the two halves sum to 15.625 ns at 1 ps precision
   logic clk;
 
@@ -37,7 +21,6 @@ module tb_ep_bc4
     #7.813 clk = 1'b1;
     #7.812 clk = 1'b0;
   end
-`endif
 
   // assertions on after the first reset
   tb_ep_assert_enable u_assert_enable (

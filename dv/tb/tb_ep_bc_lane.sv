@@ -123,32 +123,6 @@ module tb_ep_bc_lane
   // transceiver delay, transport so that every edge survives
   logic [1:0] resp_pins;
 
-`ifdef VERILATOR
-  // whole clocks of delay line instead, so an edge that comes less than the
-  // leftover 3.125 ns before a clock edge reaches the decoder one clock early
-  localparam int unsigned ClockPs = 15_625;
-  localparam int unsigned XcvrDelayClks = XcvrDelayPs / ClockPs;
-
-  logic [XcvrDelayClks-1:0][1:0] delayed_a;
-  logic [XcvrDelayClks-1:0][1:0] delayed_b;
-  logic [XcvrDelayClks-1:0][1:0] delayed_resp;
-
-  initial begin
-    delayed_a    = '0;
-    delayed_b    = '0;
-    delayed_resp = '0;
-  end
-
-  always @(posedge clk) begin
-    delayed_a    <= {delayed_a[XcvrDelayClks-2:0], line_a};
-    delayed_b    <= {delayed_b[XcvrDelayClks-2:0], line_b};
-    delayed_resp <= {delayed_resp[XcvrDelayClks-2:0], |rt_b, |rt_a};
-  end
-
-  assign {rx_p[0], rx_n[0]} = delayed_a[XcvrDelayClks-1];
-  assign {rx_p[1], rx_n[1]} = delayed_b[XcvrDelayClks-1];
-  assign resp_pins = delayed_resp[XcvrDelayClks-1];
-`else
   initial begin
     rx_p      = '0;
     rx_n      = '0;
@@ -167,7 +141,6 @@ module tb_ep_bc_lane
 
   always @(rt_a) resp_pins[0] <= #(XcvrDelayPs * 1ps) |rt_a;
   always @(rt_b) resp_pins[1] <= #(XcvrDelayPs * 1ps) |rt_b;
-`endif
 
   // invariant 1 at the pins: a response is arriving once its first edge has
   // been at the pins for the decoder input latency of the interface
