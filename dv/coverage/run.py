@@ -21,6 +21,10 @@ BUILD_ARGS = [
     "--coverage-line", "--coverage-user", "--assert", "--timing",
     "--timescale", "1ns/1ps",
     "--x-assign", "unique", "--x-initial", "unique",
+    # Verilator queries its assertion control before every assertion it
+    # evaluates, out of line; at -O2 with link-time optimization the query
+    # is mostly inlined, and an idle clock costs about a third less
+    "-CFLAGS", "-O2 -flto=1", "-LDFLAGS", "-O2 -flto=1",
     # the rtl is linted by its own target; here warnings are reported, not fatal
     "-Wno-fatal",
 ]

@@ -4,21 +4,12 @@ module tb_ep_assert_enable (
 );
 
   // the design starts from a random state, so every assertion below the
-  // testbench top stays off until the first reset has reached every flop
-  int unsigned reset_edges;
-
+  // testbench top stays off until the first reset has reached every flop;
+  // the switch is made once, so that nothing here runs on later clocks
   initial begin
-    reset_edges = 0;
     $assertoff;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n && (reset_edges < 3)) begin
-      reset_edges <= reset_edges + 1;
-    end
-    if (!rst_n && (reset_edges == 2)) begin
-      $asserton;
-    end
+    repeat (3) @(posedge clk iff !rst_n);
+    $asserton;
   end
 
 endmodule
