@@ -253,6 +253,22 @@ class LockstepBench:
             raise BenchError("stores after halt must be 0 to 2")
         self.dut.stores_after_halt.value = count
 
+    def set_back_to_back(self, enabled=True):
+        """Lets both cores keep up to 2 data requests outstanding: stores
+        issue back to back and retire at their grant, and a load follows a
+        store without waiting for its response. The mode holds across core
+        resets; set it before start() and leave it for the whole test."""
+        for core in (0, 1):
+            self.dut.g_core[core].u_core.back_to_back.value = int(enabled)
+
+    def data_waits(self, core=0):
+        """Ungranted data requests of a core since the start of the
+        simulation: clocks in which a store waited with the halt request
+        low, and stores and loads withdrawn at a halt request."""
+        model = self.dut.g_core[core].u_core
+        return {"store_waits": _int(model.store_waits), "withdrawn_stores": _int(model.withdrawn_stores),
+                "withdrawn_loads": _int(model.withdrawn_loads)}
+
     def set_watchdog(self, clocks):
         """Ends the simulation with an error once clocks clocks have passed
         since the last reset (0 turns the watchdog off). The default is

@@ -113,6 +113,15 @@ module tb_ls_core #(
   logic [1:0] load_offset_q;
   logic [1:0] stores_after_q;
 
+  // back-to-back mode, set by the testbench before the cores leave reset: up
+  // to 2 data requests outstanding, stores retiring at their grant and loads
+  // at their response
+  logic back_to_back;
+  logic [1:0] pending_q;
+  logic [1:0] pending_load_q;
+
+  initial back_to_back = 1'b0;
+
   function automatic logic [31:0] alu(input logic [2:0] funct, input logic alt, input logic [31:0] a,
                                       input logic [31:0] b);
     case (funct)
@@ -156,6 +165,10 @@ module tb_ls_core #(
     return instr[6:0] == 7'b0100011;
   endfunction
 
+  function automatic logic is_memory(input logic [6:0] opcode);
+    return opcode == 7'b0100011 || opcode == 7'b0000011;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : step
     logic [ArchWords-1:0][31:0] arch;
     fetch_entry_t [1:0] queue;
@@ -180,6 +193,11 @@ module tb_ls_core #(
     logic [5:0] csr_word;
     logic retired;
     logic stop_loop;
+    logic data_retired;
+    logic data_busy;
+    logic [1:0] pending;
+    logic [1:0] pending_load;
+    logic [1:0] stores_after;
 
     if (!rst_ni) begin
       arch_q <= '0;
@@ -207,6 +225,8 @@ module tb_ls_core #(
       load_rd_q <= '0;
       load_offset_q <= '0;
       stores_after_q <= '0;
+      pending_q <= '0;
+      pending_load_q <= '0;
     end else begin
       arch = arch_q;
       queue = queue_q;
@@ -247,6 +267,55 @@ module tb_ls_core #(
         end
       end
 
+      // back-to-back data port: the response, then the grant or withdrawal
+      data_retired = 1'b0;
+      data_busy = 1'b0;
+      pending = pending_q;
+      pending_load = pending_load_q;
+      stores_after = stores_after_q;
+      if (back_to_back && state_q == CORE_RUN) begin
+        if (data_rvalid_i && pending != 0) begin
+          if (pending_load[0]) begin
+            if (data_err_i) arch[DataErrorWord] = arch[DataErrorWord] + 1;
+            else arch[load_rd_q] = load_value(load_funct_q, load_offset_q, data_rdata_i);
+            arch[PcWord] = arch[PcWord] + 4;
+            queue[0] = queue[1];
+            queue[1] = '0;
+            count = count - 1;
+            data_retired = 1'b1;
+          end else if (data_err_i) begin
+            arch[DataErrorWord] = arch[DataErrorWord] + 1;
+          end
+          pending_load = {1'b0, pending_load[1]};
+          pending = pending - 1;
+        end
+
+        if (dreq_q && data_gnt_i) begin
+          pending_load[pending[0]] = !dwe_q;
+          pending = pending + 1;
+          dreq_q <= 1'b0;
+          if (dwe_q) begin
+            arch[PcWord] = arch[PcWord] + 4;
+            queue[0] = queue[1];
+            queue[1] = '0;
+            count = count - 1;
+            data_retired = 1'b1;
+            if (hold) stores_after = stores_after + 1;
+          end
+        end else if (dreq_q && hold) begin
+          dreq_q <= 1'b0;
+          stores_after = 2'd3;
+        end else if (dreq_q) begin
+          data_busy = 1'b1;
+        end
+        if (pending_load != 0) data_busy = 1'b1;
+
+        pending_q <= pending;
+        pending_load_q <= pending_load;
+        stores_after_q <= stores_after;
+      end
+      pc = arch[PcWord];
+
       // execute
       instr = queue[0].word;
       rs1 = arch[instr[19:15]];
@@ -271,8 +340,10 @@ module tb_ls_core #(
           if (count != 0 && queue[0].filled && queue[0].addr != pc) begin
             redirect = 1'b1;
             target = pc;
-          end else if (count != 0 && queue[0].filled && (!hold || (is_store(instr) && !queue[0].err
-                       && stores_after_q < stores_after_halt_i))) begin
+          end else if (count != 0 && queue[0].filled && (!back_to_back || (!data_busy
+                       && (!data_retired || is_memory(instr[6:0])) && (!is_memory(instr[6:0]) || pending < 2)))
+                       && (!hold || (is_store(instr) && !queue[0].err
+                       && (back_to_back ? stores_after : stores_after_q) < stores_after_halt_i))) begin
             retired = 1'b1;
             if (queue[0].err) begin
               arch[FetchErrorWord] = queue[0].addr;
@@ -321,7 +392,7 @@ module tb_ls_core #(
                   load_funct_q <= instr[14:12];
                   load_rd_q <= instr[11:7];
                   load_offset_q <= address[1:0];
-                  state_q <= CORE_DATA_REQ;
+                  if (!back_to_back) state_q <= CORE_DATA_REQ;
                   issued_store = instr[5];
                 end
                 7'b0010011: begin
@@ -357,9 +428,10 @@ module tb_ls_core #(
               queue[1] = '0;
               count = count - 1;
             end
-            if (hold) stores_after_q <= stores_after_q + 1;
+            if (hold && !back_to_back) stores_after_q <= stores_after_q + 1;
           end else if (hold && (count == 0 || (queue[0].filled && (count == 1 || queue[1].filled)))
-                       && !(ireq_q && instr_gnt_i)) begin
+                       && !(ireq_q && instr_gnt_i) && !(back_to_back && (data_busy || pending != 0
+                       || data_retired))) begin
             // halt: every granted fetch has answered, buffered words are refetched later
             halted_q <= 1'b1;
             state_q <= CORE_HALTED;
@@ -446,8 +518,8 @@ module tb_ls_core #(
       end
       arch[0] = '0;
 
-      if (retired) at_stop_q <= stop_loop;
-      retire_q <= retired;
+      if (retired || data_retired) at_stop_q <= stop_loop;
+      retire_q <= retired || data_retired;
       alert_q <= alert_fault_i;
       arch_q <= arch;
       queue_q <= queue;
@@ -486,6 +558,26 @@ module tb_ls_core #(
   a_halt_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_wait <= HaltBound)
   else $error("core %m did not halt within %0d clocks", HaltBound);
+
+  // ungranted data requests, counted across core resets: a store waiting
+  // with the halt request low, and requests withdrawn at a halt request
+  int unsigned store_waits;
+  int unsigned withdrawn_stores;
+  int unsigned withdrawn_loads;
+
+  initial begin
+    store_waits = 0;
+    withdrawn_stores = 0;
+    withdrawn_loads = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && dreq_q && !data_gnt_i) begin
+      if (!halt_req_i && dwe_q) store_waits <= store_waits + 1;
+      if (halt_req_i && !no_halt_i && dwe_q) withdrawn_stores <= withdrawn_stores + 1;
+      if (halt_req_i && !no_halt_i && !dwe_q) withdrawn_loads <= withdrawn_loads + 1;
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_irq;
