@@ -96,11 +96,12 @@ def main():
     if figures["recovery_removal_checks"] != 1:
         failures.append("recovery and removal checks were off at sign-off")
     print(f"layout of {block}, {build}")
-    print(f"  {'cells, fill excluded':34} {figures['cells']} ({figures['macros']} macro)")
+    macros = figures["macros"]
+    print(f"  {'cells, fill excluded':34} {figures['cells']}" + (f" ({macros} macro)" if macros else ""))
     print(f"  {'cell area':34} {figures['area_um2']:.0f} um2 "
           f"in a core of {figures['core_area_um2']:.0f} um2")
-    print(f"  {'utilisation':34} {figures['utilisation_pct']:.1f} % "
-          f"(standard cells {figures['stdcell_utilisation_pct']:.1f} % outside the macro)")
+    print(f"  {'utilisation':34} {figures['utilisation_pct']:.1f} %" + (
+        f" (standard cells {figures['stdcell_utilisation_pct']:.1f} % outside the macro)" if macros else ""))
 
     for corner in CORNERS:
         for check in CHECKS:
