@@ -25,7 +25,8 @@ File                             Contents
                                  cycle watchdog
 ``tb_ls_core.sv``                core model of an RV32I subset meeting the core contract, with
                                  fault hooks (register flip, output corruption, state port
-                                 corruption, alert, never halt)
+                                 corruption, alert, never halt) and a back-to-back mode with up
+                                 to 2 data requests outstanding
 ``tb_ls_system.sv``              memory and device registers, grant delays, latencies up to
                                  ``L``, error responses on chosen addresses, the device
                                  access log and the manager rules of both system ports
@@ -159,6 +160,10 @@ Normal operation
    * - a load between two stores to one word sees the first store only
      - ``test_ls_memory.load_between_stores``
      - ``load.between``
+   * - a load presented right behind a store, before the store is
+       answered, is forwarded from the buffer
+     - ``test_ls_full.loads_behind_stores``
+     - ``load.behind_store``
    * - code written by the cores is fetched after the checkpoint that
        drains it, and a fetch of a word with a buffered store gets the old
        word
@@ -231,10 +236,34 @@ Checkpoints
        program still runs to its end
      - ``test_ls_checkpoint.short_interval``
      - ``checkpoint.short_interval``
+   * - back-to-back stores past the mark, with 0, 1 and 2 stores allowed
+       after a halt request: the halt request rises within 4 clocks of the
+       27th store, every drain writes exactly the stores granted since the
+       last one and at most 32, and no store waits with the halt request low
+     - ``test_ls_full.store_runs_to_mark``
+     - ``buffer.entries.N``
+   * - a device load right behind back-to-back stores, and one right behind
+       a run that reaches the mark, each withdrawn at the halt request and
+       issued once after the drain
+     - ``test_ls_full.device_load_meets_checkpoint``
+     - ``device.load_withdrawn``
+   * - store runs with loads behind them, grants in 40 % of clocks and
+       latencies of 1 to ``L``: the mark's checkpoints drain at most 32
+       stores each and the program runs to its end
+     - ``test_ls_full.mark_under_backpressure``
+     - ``checkpoint``
 
-The core model waits for each store's response before its next request, so
-a store never finds the buffer full and the withdrawal of a store at a full
-buffer is not reached.
+The core model waits for each store's response before its next request
+unless the bench selects its back-to-back mode, in which the core keeps up
+to 2 data requests outstanding. Stores then retire at their grant and can
+issue in consecutive clocks, and a load follows a store without waiting for
+its response. The tests of ``test_ls_full`` run in this mode and check the
+waits and withdrawals that the core model counts. A core that meets the
+contract still fills at most 30 entries, because in the runs made the halt
+request rose 2 clocks after the grant of the 27th store, which leaves one
+store before it and the 2 allowed after it. A store therefore never finds
+the buffer full, and the withdrawal of a store at a full buffer is not
+reached.
 
 Rollbacks
 ---------
@@ -330,6 +359,12 @@ Ports, reset and measurements
      - ``test_ls_timing.mismatch_in_drain``, ``alert_in_drain``,
        ``alert_in_slow_drain``
      - ``rollback.after_drain``
+   * - an alert in every clock of a drain of about 30 stores, from 3 clocks
+       before its first write to its commit, with write responses 2 clocks
+       after the grant: a drain that has started commits, and the rollback
+       ends within the bound with ``L`` 2 and ``n`` the stores drained
+     - ``test_ls_full.alert_at_each_drain_clock``
+     - ``rollback.after_drain``
 
 Random programs
 ---------------
@@ -342,7 +377,9 @@ and an alert. Each run ends with the fault-free memory and state and
 exactly one rollback of the fault's cause. The tests are
 ``register_flip``, ``output_corruption``, ``state_corruption`` and
 ``alert``. Cover points: ``random.KIND``. Other seeds can be run outside CI
-by listing them in the environment variable ``LS_RANDOM_SEEDS``. The fault campaign of
+by listing them in the environment variable ``LS_RANDOM_SEEDS``.
+``test_ls_full.random_programs`` runs the same seeds without faults in the
+back-to-back mode, with grants in 60 % of clocks. The fault campaign of
 ``test_ls_campaign`` runs many faults of every kind per program.
 
 Fault paths

@@ -19,7 +19,8 @@ LS_TB_ENV = LS_STAGGER=$(LS_STAGGER) LS_STATE_WORDS=$(LS_STATE_WORDS) LS_LATENCY
 LS_TB_SIM_ARGS = $(LS_SIM_RANDOM_INIT_ARGS) $(LS_TB_PARAMS)
 
 # a module test_ls_NAME.py runs as test-ls-NAME
-LS_TEST_MODULES := smoke memory device rollback checkpoint ports campaign host enable reset random timing faults
+LS_TEST_MODULES := smoke memory device rollback checkpoint ports campaign host enable reset random timing faults \
+  full
 LS_TEST_TARGETS := $(foreach module,$(LS_TEST_MODULES),test-ls-$(module))
 
 .PHONY: test-ls $(LS_TEST_TARGETS)
