@@ -52,7 +52,8 @@ the number of clocks that the bench states.
 
 The block starts from a random two-state value in every flop. Every run is
 made with ``Stagger`` 2, ``StateWords`` 40, ``L`` 8 and ``H`` 64 unless the
-build is made with another ``LS_STAGGER``.
+build is made with another ``LS_STAGGER``. The module ``test_ls_stagger`` is
+run at every ``Stagger`` from 1 to 4.
 
 Reference model
 ---------------
@@ -401,6 +402,14 @@ Fault paths
    * - one fault gives one rollback with ``RESET_HOLD`` 1, for mismatches
        and alerts of either core (run with ``LS_STAGGER`` 1 to 4)
      - ``test_ls_faults.one_rollback_per_fault``
+     - ``stagger.N``
+   * - one fault of each kind on core A, then on core B, gives exactly one
+       rollback each with ``RESET_HOLD`` 1, at every ``Stagger`` from 1 to 4
+       (targets ``test-ls-stagger1`` to ``test-ls-stagger4``): a program
+       counter flip, a one-clock data address corruption, a corrupted state
+       port read, an alert and a core that ignores a halt request
+     - ``test_ls_stagger.register_flip``, ``output_corruption``,
+       ``state_read_corruption``, ``alert``, ``never_halts``
      - ``stagger.N``
    * - with ``MAX_ROLLBACKS`` 0 the second rollback after a commit enters
        the fatal state with cause ``ROLLBACK_LIMIT``, and ``ENABLE``

@@ -23,7 +23,11 @@ LS_TEST_MODULES := smoke memory device rollback checkpoint ports campaign host e
   full
 LS_TEST_TARGETS := $(foreach module,$(LS_TEST_MODULES),test-ls-$(module))
 
-.PHONY: test-ls $(LS_TEST_TARGETS)
+# the stagger module at every Stagger, whatever LS_STAGGER the run was given
+LS_STAGGERS := 1 2 3 4
+LS_TEST_TARGETS += $(foreach stagger,$(LS_STAGGERS),test-ls-stagger$(stagger))
+
+.PHONY: test-ls test-ls-stagger $(LS_TEST_TARGETS)
 
 test-ls:
 	@status=0; \
@@ -38,4 +42,11 @@ test-ls-$(1):
 	  $$(LS_TB_SEED) $$(LS_TB_FILELIST) $$(LS_TB_SIM_ARGS)
 endef
 
-$(foreach module,$(LS_TEST_MODULES),$(eval $(call LS_TEST_RULE,$(module))))
+$(foreach module,$(LS_TEST_MODULES) stagger,$(eval $(call LS_TEST_RULE,$(module))))
+
+define LS_STAGGER_RULE
+test-ls-stagger$(1):
+	$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) LS_STAGGER=$(1) test-ls-stagger
+endef
+
+$(foreach stagger,$(LS_STAGGERS),$(eval $(call LS_STAGGER_RULE,$(stagger))))
