@@ -23,6 +23,9 @@ CLASH = 2
 COMMAND = 1
 DATA = 0
 
+# level of each {p, n} pair
+PIN_LEVELS = (IDLE, LOW, HIGH, CLASH)
+
 
 def now_ps():
     return int(get_sim_time("step"))
@@ -242,7 +245,7 @@ class LineMonitor:
     @property
     def start_ps(self):
         """Start of the transmission in progress, None while the view is idle."""
-        return int(self.recorder.start_time.value) if self.recorder.busy.value else None
+        return int(self.recorder.start_time.value) if int(self.recorder.busy.value) else None
 
     @property
     def last_ps(self):
@@ -263,8 +266,10 @@ class LineMonitor:
             await ValueChange(recorder.ends)
             start = int(recorder.start_time.value)
             count = int(recorder.edges.value)
-            edges = [(start + recorder.offset[k].value, recorder.value[k].value) for k in range(count)]
-            if recorder.overflow.value:
+            offset = recorder.offset
+            value = recorder.value
+            edges = [(start + int(offset[k].value), PIN_LEVELS[int(value[k].value)]) for k in range(count)]
+            if int(recorder.overflow.value):
                 self.problems.append((start, f"more than {count} edges in one transmission"))
             self.finish(start, edges)
 

@@ -8,11 +8,8 @@ module tb_line_monitor #(
     input logic [2:0] view
 );
 
-  // levels as the python decoder numbers them
+  // a level is the {p, n} pair of the view, idle while inhibited or unknown
   localparam int Idle = 0;
-  localparam int High = 1;
-  localparam int Low = -1;
-  localparam int Clash = 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
   int level;
@@ -38,10 +35,7 @@ module tb_line_monitor #(
 
   function automatic int level_of(logic [2:0] sample);
     if ($isunknown(sample) || (Pins && sample[2])) return Idle;
-    if (sample[1] && sample[0]) return Clash;
-    if (sample[1]) return High;
-    if (sample[0]) return Low;
-    return Idle;
+    return int'(sample[1:0]);
   endfunction
 
   // cocotb waits on ends and reads the finished transmission's edges from
