@@ -360,6 +360,13 @@ class Campaign:
                         raise
             else:
                 await bench.wait_clocks(64)
+        # the host request may meet an interval checkpoint already under way and start one more
+        for _ in range(50):
+            await bench.wait_clocks(300)
+            if int(dut.fatal.value) or await bench.phase() == "RUN":
+                break
+        else:
+            raise BenchError("the block did not return to the run phase after the final checkpoint")
         fatal = bool(int(dut.fatal.value))
         if fatal:
             await bench.wait_clocks(20)
