@@ -3,6 +3,11 @@ NPROC ?= $(shell nproc)
 SEED ?= 1
 export SEED
 
+# the steps of make ci, each run by a target ci-STEP, and the test modules its
+# summary counts; a block's make include appends its own to both
+CI_STEPS := test-bc test-rt mutants-bc mutants-rt formal-bc formal-rt lint-bc lint-rt elab-bc elab-rt
+CI_TEST_TARGETS = $(TEST_TARGETS)
+
 include tools/tools.mk
 include dv/top.mk
 include dv/sched.mk
@@ -24,29 +29,21 @@ SRAM_STUB := syn/sram_macro_stub.v
 # a make started from a job of make -jN shares its job slots; alone it takes NPROC
 PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(NPROC))
 
-# every step of ci, for each block, draws on one pool of NPROC jobs, the
-# longest first; the step times and then the regression's summary close the run
+# every step of ci draws on one pool of NPROC jobs, in the order of CI_STEPS;
+# the step times and then the regression's summary close the run
 CI_TIMES := build/ci-times.txt
 TIMED = python3 dv/jobs.py time $(CURDIR)/$(CI_TIMES)
-CI_STEPS := coverage-bc test-bc coverage-rt test-rt mutants-bc mutants-rt formal-bc formal-rt \
-  lint-bc lint-rt elab-bc elab-rt
 
 ci:
 	@mkdir -p build && rm -f $(CI_TIMES) $(TEST_SUMMARY)
 	+@status=0; \
 	$(TIMED) ci all -- $(MAKE) --no-print-directory -k -j$(NPROC) --output-sync=target ci-steps || status=1; \
 	python3 dv/summarize.py --times $(CI_TIMES); \
-	python3 dv/summarize.py $(TEST_SUMMARY) $(words $(TEST_TARGETS)) || status=1; \
+	python3 dv/summarize.py $(TEST_SUMMARY) $(words $(CI_TEST_TARGETS)) || status=1; \
 	exit $$status
 
+.PHONY: $(addprefix ci-,$(CI_STEPS))
 ci-steps: $(addprefix ci-,$(CI_STEPS))
-
-# the coverage builds come first, on every job; a failed build is left to
-# the coverage step, which then fails, so that the other steps still run
-.PHONY: ci-build-bc ci-build-rt $(addprefix ci-,$(CI_STEPS))
-$(addprefix ci-,$(CI_STEPS)): | ci-build-bc ci-build-rt
-ci-build-bc: ; -+@$(TIMED) coverage bc -- $(CI_MAKE) coverage-build
-ci-build-rt: ; -+@$(TIMED) coverage rt -- $(CI_MAKE) coverage-rt-build
 
 # each block's share of a step; the remote terminal's share is what its
 # includes add to the step, and the bus controller's is the rest
@@ -65,8 +62,6 @@ ci-formal-bc: ; +@$(TIMED) formal bc -- $(CI_MAKE) --output-sync=target $(filter
 ci-formal-rt: ; +@$(TIMED) formal rt -- $(CI_MAKE) --output-sync=target $(CI_RT_FORMAL)
 ci-mutants-bc: ; +@$(TIMED) mutants bc -- $(CI_MAKE) mutants
 ci-mutants-rt: ; +@$(TIMED) mutants rt -- $(CI_MAKE) -o mutants mutants-ci
-ci-coverage-bc: ; +@$(TIMED) coverage bc -- $(CI_MAKE) -o coverage-rt -o coverage-build coverage
-ci-coverage-rt: ; +@$(TIMED) coverage rt -- $(CI_MAKE) -o coverage-rt-build coverage-rt
 
 # lint: both shipped builds, simulation and synthesis
 lint: lint-sim lint-synth $(RT_LINT_TARGETS)

@@ -484,8 +484,9 @@ result more than there are modules. ``make mutants`` runs each row of
 shortest case that was seen to kill its mutant, on as many jobs as there are
 cores (``dv/mutants/README.rst``). The coverage run compiles each testbench
 top on as many jobs as there are cores, starts the modules of a top as soon
-as its build is done and runs the scheduler module in the same two parts. The simulator counts no coverage, so the coverage
-run cannot reuse the regression's simulations.
+as its build is done and runs the scheduler module in the same two parts. The
+simulator counts no coverage, so the coverage run cannot reuse the
+regression's simulations, and it is not part of ``make ci``.
 
 Coverage
 --------

@@ -13,8 +13,7 @@ COV_FIRST = test_sched+$(SCHED_LONG_sched) test_closure test_aperiodic test_retr
 
 .PHONY: coverage coverage-build coverage-modules
 
-# the tops are built before any module runs, so that make ci can build them
-# on every job ahead of its other steps
+# the tops are built before any module runs
 coverage-build:
 	@mkdir -p $(COV_BUILD)
 	@$(MAKE) --no-print-directory -s $(addprefix -f ,$(COV_TEST_MAKEFILES)) -f dv/coverage.mk \

@@ -191,18 +191,41 @@ simulation and synthesis builds, waivers with reasons in
 `rtl/lint/verilator.vlt` and `rtl/lint/ep_rt.vlt`), `elab` (synthesis reads
 the whole design and refuses latches, combinational loops, undriven and
 multiply driven nets), `test` (the decoder testbench and every top-level
-cocotb test of both blocks on the team's simulator, in parallel, from a random
-initial state with assertions on; it closes with one `N passed, N failed`
-line, which `make ci` prints again last), `formal` (the proofs side by side),
-`mutants-ci` (every row of both blocks' mutant tables, each against the one
-test case named in its row or by its equivalence proof) and `coverage` (line and branch coverage of both blocks'
-top-level tests on Verilator, against a 90 % goal). Every step of both
-blocks takes its jobs from one pool of as many jobs as there are cores, the
-longest first, with the Verilator builds ahead of the rest, and `make ci`
-closes with a table of each step's elapsed and processor time by block
-(`build/ci-times.txt`). The testbench tops switch the assertions off at time
-zero and on once the first reset has been seen, so a random start state
-cannot fire them. The tool commands are kept in `tools/`.
+cocotb test of both blocks on the team's simulator, each once, in parallel,
+from a random initial state with assertions on; it closes with one
+`N passed, N failed` line, which `make ci` prints again last), `formal` (the
+proofs side by side, and the SVA twins of the proved properties on the
+simulator) and `mutants-ci` (every row of both blocks' mutant tables, each
+against the one test case named in its row or by its equivalence proof).
+Every step takes its jobs from one pool of as many jobs as there are cores,
+in the order of `CI_STEPS`, and `make ci` closes with a table of each step's
+elapsed and processor time by block (`build/ci-times.txt`). The testbench
+tops switch the assertions off at time zero and on once the first reset has
+been seen, so a random start state cannot fire them. The tool commands are
+kept in `tools/`.
+
+Line and branch coverage is not part of `make ci`. The tests run once in CI,
+on the simulator, because a run of every test there takes less processor
+time than the same tests under Verilator with coverage (the figures are in
+[CI](#ci)). `make coverage` runs the top-level tests of both blocks under
+Verilator with line, branch and cover point coverage, and is run at each
+release and at each coverage closure. CI therefore does not measure line and
+branch coverage, does not check the test plan's cover points and does not
+run any test under Verilator. The simulator also runs what Verilator cannot:
+the SVA twins of the formal properties (`dv/formal/sim`, in `make formal`),
+which do not build under Verilator, and the gate-level runs (`make gate`,
+`make gate-rt`, outside CI) with the kit's cell models.
+
+A block joins `make ci` from its own make include. It appends the names of
+its steps to `CI_STEPS` and its test module targets to `CI_TEST_TARGETS`,
+which the closing summary counts, and gives each step a target `ci-NAME`
+that runs the step as `$(TIMED) STEP BLOCK -- COMMAND`, so that the step's
+time is written to the table. `CI_MAKE` runs a sub-make that shares the
+job pool, and `CI_TEST` does the same with the regression's summary file
+(for example `ci-test-ls: ; +@$(TIMED) test ls -- $(CI_TEST)
+--output-sync=target $(LS_TEST_TARGETS)`). Its coverage run follows the same
+rule and stays out of CI.
+
 Further targets, all outside CI:
 
 | Target | What it runs |
@@ -223,6 +246,7 @@ Further targets, all outside CI:
 | `make jitter-sweep` | the largest jitter at which every decoder pattern decodes with no word error, for information |
 | `make model` | the Murphi protocol models of both blocks |
 | `make mutants`, `make mutants-rt` | every row of `dv/mutants/mutants.tsv` and `dv/mutants/rt_mutants.tsv`, deliberate one-line test bugs |
+| `make coverage` | line, branch and cover point coverage of both blocks' top-level tests under Verilator, against a 90 % goal, run at each release and each coverage closure |
 | `make coverage-rt` | the remote terminal's share of `make coverage` alone |
 | `make rt-illegal-sweep` | every one of the 4,096 illegal-command table bits against the remote terminal's model |
 
