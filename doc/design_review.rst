@@ -394,3 +394,115 @@ rows follow the same form as above.
        the table in either direction
      - ``test_rt_mode.mode_codes_every_form``,
        ``test_rt_legality.forbidden_forms``
+
+Lockstep comparator review
+--------------------------
+
+The lockstep comparator's plan was reviewed in the same way by one reviewer
+who had only the requirements and the plan. Rows L1 to L5 are serious and
+L6 to L8 minor. The protocol models in the models manual check rows L1 to
+L4 as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - with ``Stagger`` 2 a device load reached the system at t+3 while the
+       verdict on core B's copy came at t+4, so a flipped address bit
+       popped a device FIFO that no rollback restores
+     - serious
+     - the load is held until the comparator has reported core B's copy
+       equal, with the request unchanged since it was first presented, so
+       the earliest grant is ``Stagger + 2`` clocks after it is presented
+     - ``test_ls_device.device_load_hold_fault``,
+       ``test_ls_device.device_load_empty_buffer``, ``test_ls_timing``
+       (grant exactly ``Stagger + 2`` clocks after the request)
+   * - L2
+     - two stores to a UART transmit register merged into one entry and
+       lost a character, and an index store merged into an older entry
+       passed the data store between them
+     - serious
+     - a device store takes an entry of its own, a normal store merges only
+       into the youngest entry when that entry holds no device store and no
+       load was granted since, and forwarding takes each byte from the
+       youngest entry that holds it
+     - ``test_ls_device.same_address_stores``,
+       ``test_ls_device.index_data_pair``, ``test_ls_memory.merging``,
+       ``test_ls_memory.forwarding``,
+       ``test_ls_memory.load_between_stores``; protocol models
+       ``MERGE_DEVICE_STORES``, ``MERGE_AFTER_LOOKUP``,
+       ``OLDEST_BYTE_WINS``
+   * - L3
+     - a device load, or a store to a full buffer, waiting ungranted kept
+       the core from halting, so the drain never started
+     - serious
+     - every request still ungranted at the halt request is withdrawn, the
+       high-water mark is derived from the halt path as built, and
+       ``HALT_TIMEOUT`` rolls back a core that does not halt
+     - ``test_ls_device.device_load_withdrawn``,
+       ``test_ls_full.device_load_meets_checkpoint``,
+       ``test_ls_full.store_runs_to_mark``,
+       ``test_ls_full.mark_under_backpressure``,
+       ``test_ls_faults.never_halts``,
+       ``test_ls_faults.halt_timeout_in_rollback``; protocol model
+       ``NO_WITHDRAW_AT_HALT``. A conforming core never finds the buffer
+       full (it peaks at 30 entries), so the full-buffer withdrawal is
+       shown by the protocol model only
+   * - L4
+     - a fetch outstanding at an ``ENABLE`` clear was executed as the first
+       instruction of the next run, core B reset at once was compared with
+       core A's outputs from before the reset, and a clear in mid-drain
+       left half a checkpoint in memory
+     - serious
+     - the clear finishes outstanding transactions and a drain in progress,
+       core B's reset goes through the replay with the comparison masked on
+       core B's timeline, and ``ENABLE`` is accepted only with the system
+       ports quiet and empties both slots
+     - ``test_ls_enable.clear_in_checkpoint``,
+       ``test_ls_enable.clear_in_rollback``,
+       ``test_ls_enable.clear_with_slow_fetch``,
+       ``test_ls_enable.clear_with_slow_loads``,
+       ``test_ls_enable.set_refused_while_busy``
+   * - L5
+     - an alert in the first clock of a 32-store drain with two-clock write
+       responses took ``RESET_HOLD + 78`` clocks against a budget of
+       ``RESET_HOLD + 74``
+     - serious
+     - the bounds name the drain in progress ``n``, the system's response
+       bound ``L`` and the core's halt bound ``H``, and the drain keeps up
+       to 8 writes outstanding so that the ``n + L`` term holds for ``L``
+       up to 8
+     - ``test_ls_full.alert_at_each_drain_clock``,
+       ``test_ls_timing.rollback_duration``,
+       ``test_ls_timing.checkpoint_duration``,
+       ``test_ls_timing.checkpoint_duration_slow_port``,
+       ``test_ls_faults.alert_at_each_step``,
+       ``test_ls_faults.mismatch_at_each_step``
+   * - L6
+     - with ``Stagger`` 4 and a short ``RESET_HOLD`` the comparator still
+       saw core B's diverged run after the mask opened, so one fault gave
+       two rollbacks
+     - minor
+     - the masks open on core B's timeline plus the comparator's latency,
+       and faults are ignored until ``Stagger + 2`` clocks after core A
+       enters reset
+     - ``test_ls_stagger`` at every ``Stagger`` from 1 to 4 with
+       ``RESET_HOLD`` 1 (targets ``test-ls-stagger1`` to ``test-ls-stagger4``), ``test_ls_faults.one_rollback_per_fault``
+   * - L7
+     - a drained store answered with an error broke the memory invariant
+     - minor
+     - such stores are left out of the invariant, counted, logged with
+       their address and raised as an interrupt cause
+     - ``test_ls_faults.drain_error``,
+       ``test_ls_host.counters_and_interrupts``
+   * - L8
+     - a very short checkpoint interval stopped all progress
+     - minor
+     - ``CKPT_INTERVAL`` values from 1 to 255 are stored as 256
+     - ``test_ls_checkpoint.short_interval``
