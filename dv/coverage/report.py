@@ -17,6 +17,11 @@ WAIVER_HEADING = "Cover points not yet reached"
 LOG_PLAN_TOKEN = re.compile(r"``([a-z]+\.[\w.]+)``")
 LOG_COVER_LINE = re.compile(r"\scover: (.*)$")
 LOG_PLACEHOLDERS = {"NAME", "CODE", "DIR", "FORM", "PHASE"}
+# the lockstep tests log one 'cover NAME COUNT' line a point; its plan has more
+# placeholders, and a logged name without a dot is planned wherever the plan quotes it
+LS_COVER_LINE = re.compile(r"\scover (\S+) (\d+)$")
+LS_PLACEHOLDERS = {"N", "GROUP", "CAUSE", "KIND"}
+UNDOTTED_TOKEN = re.compile(r"``([a-z]\w*)``")
 
 
 def relative(path):
@@ -56,7 +61,8 @@ class Sources:
 
 def read_exclusions(path):
     """'file | text on the line | points | reason' per line, where points is
-    'all' or the kinds of point to leave out (if, else, case, cond_then, ...)."""
+    'all' or the kinds of point to leave out (if, else, case, cond_then, ...),
+    and a text that starts with '=' must be the whole line."""
     entries = []
     problems = []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
@@ -72,10 +78,14 @@ def read_exclusions(path):
     return entries, problems
 
 
-def read_cover_log(path):
+def read_cover_log(path, block):
     """Counts of the 'cover: name count, ...' lines of a test module's log."""
     counts = defaultdict(int)
     for line in Path(path).read_text(errors="replace").splitlines():
+        found = LS_COVER_LINE.search(line) if block == "ls" else None
+        if found:
+            counts[found.group(1)] += int(found.group(2))
+            continue
         found = LOG_COVER_LINE.search(line)
         if found:
             for item in filter(None, found.group(1).strip().split(", ")):
@@ -135,8 +145,13 @@ def main():
     parser.add_argument("--also", help="further RTL folder, reported apart from the goal")
     parser.add_argument("--cover-log", action="store_true",
                         help="cover points from the 'cover:' lines of the test logs, not the cover source")
+    parser.add_argument("--block", choices=["bc", "rt", "ls"], default="bc",
+                        help="ls reads the lockstep tests' cover lines and plan names, and implies --cover-log")
     args = parser.parse_args()
     global PLAN_TOKEN
+    if args.block == "ls":
+        args.cover_log = True
+        LOG_PLACEHOLDERS.update(LS_PLACEHOLDERS)
     if args.cover_log:
         PLAN_TOKEN = LOG_PLAN_TOKEN
     prefixes = (args.rtl, args.also) if args.also else (args.rtl,)
@@ -176,7 +191,8 @@ def main():
     for key, count in code.items():
         text = sources.line(key[0], key[1])
         for entry in exclusions:
-            if entry["file"] == key[0] and entry["text"] in text and (entry["kinds"] is None or key[4] in entry["kinds"]):
+            found = text.strip() == entry["text"][1:] if entry["text"].startswith("=") else entry["text"] in text
+            if entry["file"] == key[0] and found and (entry["kinds"] is None or key[4] in entry["kinds"]):
                 entry["matched"] += 1
                 entry["hit"] += count > 0
                 excluded[key] = entry
@@ -200,7 +216,7 @@ def main():
     for module in modules if args.cover_log else []:
         log = build / "run" / module / "sim.log"
         if log.exists():
-            for name, count in read_cover_log(log).items():
+            for name, count in read_cover_log(log, args.block).items():
                 cover[name] += count
     for point in points:
         if args.cover_log or point["f"] != COVER_SOURCE:
@@ -223,7 +239,8 @@ def main():
     for token in sorted(named):
         if not any(matches(token, name) for name in cover):
             failures.append(f"the test plan names {token}, which is no cover point")
-    unplanned = [name for name in cover if not any(matches(token, name) for token in named)]
+    undotted = set(UNDOTTED_TOKEN.findall(Path(args.plan).read_text())) if args.block == "ls" else set()
+    unplanned = [name for name in cover if name not in undotted and not any(matches(token, name) for token in named)]
     for name in sorted(unplanned):
         failures.append(f"cover point {name} is not in the test plan")
     missed = [name for name, count in cover.items() if count == 0]
