@@ -9,6 +9,7 @@ LS_ELAB_TARGETS := elab-lockstep
 
 include dv/lockstep/tests.mk
 include dv/lockstep/mutants.mk
+include dv/lockstep/coverage.mk
 include dv/lockstep/signoff.mk
 
 .PHONY: lint-lockstep lint-lockstep-sim lint-lockstep-synth elab-lockstep synth-lockstep
