@@ -14,6 +14,9 @@ LS_COV_ARGS = --build $(LS_COV_BUILD) --modules $(LS_COV_BUILD)/modules.txt --jo
 
 .PHONY: coverage-lockstep coverage-lockstep-build
 
+# make coverage covers the lockstep comparator too
+coverage: coverage-lockstep
+
 coverage-lockstep-build:
 	@mkdir -p $(LS_COV_BUILD)
 	@printf '%s\n' $(foreach module,$(LS_COV_MODULES),"test_ls_$(module) $(LS_TB_TOP) $(LS_TB_FILELIST)") \
