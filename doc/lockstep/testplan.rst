@@ -450,3 +450,127 @@ during ``rst_ni``. ``test_ls_enable`` clears and sets ``ENABLE`` in every
 phase of a checkpoint and of a rollback, with a slow fetch outstanding, and
 recovers from the fatal state. Both use the reference model through
 ``BlockCheck``.
+
+Coverage
+--------
+
+``make coverage-lockstep`` runs every module of ``make test-ls`` under
+Verilator on the default build, ``test_ls_stagger`` at ``Stagger`` 2 only,
+with the seed of ``make test-ls``. Line and branch coverage of
+``rtl/lockstep`` is held to 90 % after the exclusions listed, each with its
+reason, in ``dv/coverage/ls_exclusions.txt``. An exclusion is made only for
+a point that no legal stimulus can reach or that Verilator cannot count.
+The reset synchronizer and the AXI4-Lite slave of ``rtl/common`` are
+reported apart. The cover points are the ``cover NAME COUNT`` lines of the
+tests, which must all be reached, and the cover properties of the RTL,
+which are reported without a goal. Besides the points named in the tables
+above, ``test_ls_enable`` logs ``disable.PHASE`` for a clear of ``ENABLE``
+in each phase and ``enable.refused``, and ``test_ls_host`` logs
+``selftest.report`` and ``selftest.mismatch``.
+
+================================================ ==================================
+Figure                                           Measured
+================================================ ==================================
+line and branch coverage, ``rtl/lockstep``       99.4 % of 536 points, 21 excluded
+line and branch coverage, ``rtl/common``         96.7 % of 30 points
+test cover points                                98 of 98 reached
+cover properties, ``rtl/lockstep``               41 of 56 reached
+cover properties, ``rtl/common``                 0 of 2 reached
+================================================ ==================================
+
+Points not reached
+~~~~~~~~~~~~~~~~~~
+
+The excluded points are the ``default`` arm of the self-test sequencer,
+whose encoding is never held, the zero arms of the halt and reset timers,
+whose registers are stored as at least 16 and 1, the clock count behind
+``CompareWait_A``, which cannot saturate, and 17 arms that only return
+(three in ``lowest_group`` and the 14 items of the phase step check of
+``PhaseStep_A``). Verilator places the counter of such an arm after the
+return, so it reads 0 although the function's block count shows the calls.
+
+Every other point that was not reached can be reached by a legal stimulus
+that no test applies yet. The table gives the stimulus that each needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Point
+     - Why it is not reached
+     - Stimulus needed
+   * - ``ep_lockstep_compare.sv``, the wait arm of ``SELFTEST_WAIT``
+       (``inject || expire`` false)
+     - every self-test is started while the comparison is enabled, so it
+       injects in its first clock
+     - a ``SELFTEST`` write in ``RB_QUIESCE`` or ``STOPPING``, for
+       example with ``ENABLE`` cleared while a fetch with a latency of
+       ``L`` is outstanding
+   * - ``SelftestExpired_C``
+     - the comparison is never held off for 256 clocks
+     - a ``SELFTEST`` write in ``STOPPING`` with a system port that answers
+       more than 256 clocks after its grant (a build with ``LS_LATENCY``
+       above 256)
+   * - ``SelftestWriteIgnored_C``
+     - a self-test ends within a few clocks, sooner than a second host
+       write arrives
+     - a second ``SELFTEST`` write with ``go`` set while the first waits
+       in ``RB_QUIESCE`` or ``STOPPING``
+   * - ``ep_lockstep_host_log.sv``, the saturating arm of the overflow count,
+       and ``OverflowSaturated_C``
+     - the count saturates at 65,535 dropped entries
+     - 65,535 block events with the log full and never read, for example
+       device stores that each start a checkpoint (several million clocks)
+   * - ``BothWritten_C``, ``SelftestMeetsEvent_C``
+     - no self-test has ended in the clock of another block event
+     - a ``SELFTEST`` write swept clock by clock so that the self-test ends
+       in the clock of a checkpoint commit
+   * - ``OneOfTwoDropped_C``
+     - as above, and the log never had exactly one free entry then
+     - the same sweep with 15 entries unread
+   * - ``ep_lockstep_store.sv``, the second forwarding slot, and
+       ``ForwardTwoQueued_C``
+     - the core model keeps at most one load outstanding, so one lookup at
+       most waits for its response
+     - two normal loads granted in consecutive clocks, the second before
+       the first is answered, which needs a core model that issues a load
+       behind a load
+   * - ``BackToBackLoads_C``
+     - as above
+     - as above
+   * - ``StoreBehindLoad_C``
+     - the core model issues nothing behind a load until its response
+     - a store granted while a load is outstanding
+   * - ``RefusedBehindSystem_C``
+     - no fetch of a device region was issued as the second of two
+       outstanding fetches
+     - a program whose fetches run from memory into a device region, so
+       that the refused fetch follows a system fetch not yet answered
+   * - ``SystemError_C`` (fetch unit)
+     - the system answers no fetch with ``err``
+     - an error address on the instruction port at a word that the
+       program fetches
+   * - ``CkptRequestMeetsTaken_C``
+     - no host checkpoint request has arrived in the clock in which an
+       earlier request was taken
+     - a second ``COMMAND`` bit 0 write swept clock by clock across the
+       start of the checkpoint of a first
+   * - ``ClearMeetsEvent_C``
+     - no counter clear has met a counted event in one clock
+     - a ``COMMAND`` bit 1 write swept clock by clock across a commit
+   * - ``IrqClearMeetsCause_C``
+     - no interrupt clear has met a new cause of the same bit
+     - an ``IRQ_STATUS`` write swept clock by clock across a commit,
+       clearing the checkpoint bit
+   * - ``Full_C``
+     - a core that meets the contract fills at most 30 entries (see
+       Checkpoints)
+     - none known that is legal
+   * - ``ep_host_axi.sv``, the arm of addresses in the RAM window
+     - no host access has address bit 14 set
+     - a read and a write at an address from 0x4000 up, each answered
+       with SLVERR
+   * - ``BothPresented_C``, ``BackToBack_C`` (``ep_host_axi.sv``)
+     - the testbench AXI4-Lite master makes one transfer at a time
+     - a master that presents a read in the same clock as a write, and a
+       read while a write response is presented
