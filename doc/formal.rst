@@ -397,3 +397,232 @@ beyond their command, tag and bus, or the rule that no transmission starts
 on a line another sender occupies. It also does not show that the engine
 makes progress when events keep coming. The bound only limits the gap
 between two events.
+
+Lockstep comparator
+-------------------
+
+The rules of ``ep_lockstep`` that random programs reach least often sit in
+five units, which are proved in three groups at small sizes: the input
+replay with the comparator, the data path with the store buffer, and the
+checkpoint controller. Each group has a harness of its own, and each
+property has a concurrent twin in ``dv/formal/sim``.
+
+================== =========================================== ==================================
+Harness            Units                                       Size
+================== =========================================== ==================================
+``ls_compare``     ``ep_lockstep_replay``,                     ``Stagger`` 1, 2 and 4
+                   ``ep_lockstep_compare``
+``ls_data``        ``ep_lockstep_data``, ``ep_lockstep_store`` ``Stagger`` 2, 32 entries
+``ls_ckpt``        ``ep_lockstep_ckpt``                        ``Stagger`` 2, ``StateWords`` 2,
+                                                               ``H`` 3, ``L`` 3, ``RESET_HOLD``
+                                                               1 or 2, ``n`` up to 3
+================== =========================================== ==================================
+
+The store buffer has no depth parameter, so its proofs keep the 32 entries
+and follow one store or one load chosen freely by the proof. The drain
+observer models the buffer by the rules of the interface specification (an
+entry count, the youngest entry's word and device flag, and whether a load
+was granted since it was written) and follows one granted store to its
+place in the drain. The forwarding observer keeps, for one word chosen by
+the proof, the youngest buffered byte of every lane, and follows one normal
+load to that word through the system port to its response. The device
+observer keeps the clock in which a device load was first presented and the
+comparator's verdict on that clock.
+
+In the checkpoint harness the two checkpoint slots are replaced by
+``ls_slots_formal``, whose restore data and correction flags are free in
+every clock and whose valid flag follows commits as in the RTL. The proof
+front end does not take the ``$onehot`` of the SECDED decoder, and the free
+model also opens every restore outcome, a corrected and an uncorrectable
+word included.
+
+Assumptions
+~~~~~~~~~~~
+
+================== ==============================================================
+Neighbour          Assumed
+================== ==============================================================
+checkpoint         (``ls_data``) a drain starts with the data path quiet and no
+controller         flush, and ``drain_i`` stays high to the clock of
+                   ``drain_done_o`` or one clock more; a flush comes only with
+                   the data path quiet, grants stopped and no drain; responses
+                   are dropped only with grants stopped
+system data port   (``ls_data``) a response only for a granted request, at the
+                   earliest in the clock after its grant
+host unit          the device regions stay the same; (``ls_ckpt``) the settings
+                   stay the same, ``RESET_HOLD`` is 1 or 2, ``HALT_TIMEOUT`` 16
+                   or more, a start comes only with the ports quiet and
+                   ``ENABLE`` is high in the clock after it
+core A             (``ls_ckpt``) halted only after a halt request seen out of
+                   reset in the clock before, and until its release; halted
+                   within 3 clocks of the request; a device load is granted
+                   only with grants enabled and the halt request low
+system ports       (``ls_ckpt``) quiet within 3 clocks of the last grant, and
+                   quiet while grants stay stopped
+store buffer       (``ls_ckpt``) done and drain errors only in a drain; an empty
+                   drain ends in the clock after its start, and ``n`` stores
+                   within ``n + 5`` clocks of it
+================== ==============================================================
+
+Core A's requests, the system's grants and data, the comparator reports,
+the alerts, the parity flag and the checkpoint triggers are free in every
+clock.
+
+Properties and results
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``Stagger`` 2 and ``StateWords`` 2 the checkpoint budget is
+``n + 23`` clocks from the first halted clock to the halt release, and the
+rollback budget ``RESET_HOLD + n + 45`` clocks to the ``RB_RELEASE`` or
+``FATAL`` phase. A rollback is timed from the clock in which core B drove
+the difference (the report less 2 clocks) or from the alert. A rollback
+started by a fault kept during another rollback is timed from its own start,
+because the budget does not include the rollback in progress.
+
+=========================== ============================================ ===============
+Property                    Rule                                         Result
+=========================== ============================================ ===============
+ls_replay_reset             core B's inputs are all 0 for ``Stagger``    proved, k = 6
+                            clocks after reset                           (k = 8 at 4)
+ls_replay_delay             core B's input vector is core A's of         proved, k = 6
+                            ``Stagger`` clocks earlier                   (k = 8 at 4)
+ls_compare_report           a report without the self-test flag comes    proved, k = 6
+                            exactly when core B's outputs differ from    (k = 8 at 4)
+                            core A's of ``Stagger`` clocks earlier while
+                            enabled, 2 clocks after core B drove them
+ls_compare_first_bit        the report gives the lowest differing bit    proved, k = 6
+                            and its group                                (k = 8 at 4)
+ls_compare_checked          ``checked`` only for an enabled clock with   proved, k = 6
+                            no difference                                (k = 8 at 4)
+ls_write_in_drain           no system write outside a drain              proved, k = 4
+ls_drain_count              a drain writes as many entries as the rules  proved, k = 4
+                            leave in the buffer, all before its done
+ls_drain_watched_write      the watched store is written in the drain's  proved, k = 4
+                            write of its entry in program order, with
+                            its word and its bytes that no later merge
+                            overwrote; an entry it opened carries
+                            exactly the bytes merged into it
+ls_drain_watched_once       the watched store's entry is written before  proved, k = 4
+                            the drain's done
+ls_forward_youngest         the watched load's response, in the clock    bounded, 8
+                            after the system's, holds in every byte the
+                            youngest store to the word granted before it
+                            that enables the byte, else the system's
+                            byte, and the system's word with ``err``
+ls_device_checked           a device load is granted only after          proved, k = 4
+                            ``Stagger + 2`` clocks of the same request,
+                            with an equal verdict and no report in the
+                            grant clock
+ls_device_empty             a device load is granted only with no store  proved, k = 4
+                            buffered
+ls_device_not_halted        no device load grant while the halt request  proved, k = 4
+                            is high
+ls_device_issue             a device read on the system port comes from  proved, k = 4
+                            a granted device load
+ls_device_first_verdict     a device load is granted only after an       fails, step 7
+                            equal verdict on the clock in which it was
+                            first presented
+ls_ckpt_halt_held           the halt request stays high from a           proved, k = 20
+                            checkpoint start to its commit, and is low
+                            in the commit clock
+ls_ckpt_drain_checked       a drain starts only at least ``Stagger + 4`` proved, k = 20
+                            clocks after the last state word's address,
+                            with no report or alert since the checkpoint
+                            start (other than in the ``Stagger + 2``
+                            clocks after core A's reset) and no parity
+                            error in the clock before
+ls_rollback_event           one ``ROLLBACK`` event in every clock that   proved, k = 20
+                            enters ``RB_QUIESCE``, and none otherwise
+ls_ckpt_bound               a checkpoint commits, rolls back or stops    proved, k = 20
+                            within its budget of the first halted clock
+ls_rollback_bound           a rollback reaches ``RB_RELEASE`` or         proved, k = 20
+                            ``FATAL`` within its budget
+=========================== ============================================ ===============
+
+"Proved" means that k-induction closed at the stated depth. The forwarding
+rule is bounded: no counterexample exists within 8 clocks of reset, which
+covers up to three stores ahead of the watched load. Its k-induction did not
+close within the time of a CI run with the strengthening tried (the
+youngest byte over all 32 entries, the look-up queue and the load's place in
+the response queue), so the full buffer is reached only by the twin.
+
+``ls_device_first_verdict`` is the rule as the interface specification
+words it. The data path grants a device load on the verdict of the grant
+clock once the request has been held for ``Stagger + 2`` clocks, so when
+the verdict on the first clock is missing (no report, but no equal verdict
+either, as in the clock of a report-mode self-test) the load is granted on
+the verdict of a later copy of the same request. ``ls_device_checked``
+proves that rule. The two stay apart until the specification or the RTL is
+changed.
+
+The harnesses carry strengthening lemmas (``ls_lemma_*``): one on the age
+of the watched clock in ``ls_compare``; twelve in ``ls_data`` tying the
+controller model and the observers to the buffer count, the drain index and
+outstanding count, the data path's slice, response queue and device load
+hold; and eight in ``ls_ckpt`` bounding the phase counters, tying the
+observer's mute to the controller's and the elapsed clocks of a checkpoint
+or rollback to its phase. They name internal registers and state codes of
+the units and must follow them. The cover tasks reach a merge into the
+watched entry, a watched entry written after merges, a load with forwarded
+and system bytes, a device load grant, a commit after a drain, an abandoned
+checkpoint, the fatal state and a rollback release timed from a drain.
+
+Lockstep twins
+~~~~~~~~~~~~~~
+
+Without ``FORMAL`` the harnesses instantiate ``ls_compare_sva``,
+``ls_data_sva`` and ``ls_ckpt_sva``. The replay and comparator rules are
+written with ``$past`` and a local variable carried over the comparator's
+2 clocks, the drain count with a local variable counted down to the done,
+the forwarded response with a local variable carried to the next clock,
+and the halt request with ``until``; the other twins read the observers'
+results. The twin of a property carries its name in mixed case with ``_A``
+appended, and ``ls_ckpt_halt_held`` has a second twin, ``LsCkptRelease_A``,
+for the release in the commit clock.
+
+``ls_tb_formal`` drives the three harnesses with random traffic that keeps
+the assumptions above (the data harness through run, halt, drain and
+rollback phases on eight normal and two device words), resets them now and
+then and runs 300,000 clocks. Its test fails on any assertion and when a
+counted case was not reached: reports, equal verdicts, mismatch-mode
+self-tests, drains, merges into the watched entry, watched entries written
+after merges, loads with forwarded and system bytes, device load grants,
+commits, commits after a drain, abandoned checkpoints and fatal entries.
+``ls_tb_first`` runs the data harness alone with the twin of
+``ls_device_first_verdict`` for 100,000 clocks.
+
+Running the lockstep proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal-ls`` runs every lockstep proof and both twin runs, and fails
+when one fails or stays undecided. ``LS_FORMAL_TARGETS`` lists them, apart
+from the other blocks' targets, so that a CI step can run the lockstep's
+share alone. Work folders and logs go to ``build/ls-formal``.
+
+============================== ===================================== ============= ===============
+Target                         Runs                                  Last result   Processor time
+============================== ===================================== ============= ===============
+``formal-ls_compare``          three proofs and the cover task       passed        74 s
+``formal-ls_drain``            proof and the data harness's cover    passed        149 s
+                               task
+``formal-ls_forward``          bounded check                         passed        36 s
+``formal-ls_device``           proof                                 passed        6 s
+``formal-ls_device_first``     bounded check                         failed        12 s
+``formal-ls_ckpt``             proof and cover task                  passed        23 s
+``formal-sva-lockstep``        the twins in ``ls_tb_formal``         passed        12 s
+``formal-sva-lockstep-first``  the twin in ``ls_tb_first``           failed        3 s
+============================== ===================================== ============= ===============
+
+The drain proof is the longest, and on a loaded machine it can take three
+minutes of wall time.
+
+Not covered by the lockstep proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proofs are of units, and the top level's reset gating, the fetch path
+and the host unit have none. The data path's proof does not cover the drain
+error report or the store parity, and the checkpoint proof does not check
+the slot contents or the SECDED code. The checkpoint budgets are proved for
+the small sizes above and for a drain that the store buffer finishes within
+``n + 5`` clocks, which the store buffer's own proofs do not show. That a
+checkpoint is ever started is not proved.
