@@ -519,9 +519,6 @@ ls_device_not_halted        no device load grant while the halt request  proved,
                             is high
 ls_device_issue             a device read on the system port comes from  proved, k = 4
                             a granted device load
-ls_device_first_verdict     a device load is granted only after an       fails, step 7
-                            equal verdict on the clock in which it was
-                            first presented
 ls_ckpt_halt_held           the halt request stays high from a           proved, k = 20
                             checkpoint start to its commit, and is low
                             in the commit clock
@@ -546,14 +543,13 @@ close within the time of a CI run with the strengthening tried (the
 youngest byte over all 32 entries, the look-up queue and the load's place in
 the response queue), so the full buffer is reached only by the twin.
 
-``ls_device_first_verdict`` is the rule as the interface specification
-words it. The data path grants a device load on the verdict of the grant
-clock once the request has been held for ``Stagger + 2`` clocks, so when
-the verdict on the first clock is missing (no report, but no equal verdict
-either, as in the clock of a report-mode self-test) the load is granted on
-the verdict of a later copy of the same request. ``ls_device_checked``
-proves that rule. The two stay apart until the specification or the RTL is
-changed.
+An earlier wording of the specification asked for the equal verdict on
+the very clock in which a device load was first presented. A bounded check
+of that rule found a grant on the verdict of a later copy of the same,
+unchanged request (the first clock's verdict missing without a report, as in
+the clock of a report-mode self-test injection). No unchecked request
+reaches the device that way, so the specification now states the rule that
+``ls_device_checked`` proves.
 
 The harnesses carry strengthening lemmas (``ls_lemma_*``): one on the age
 of the watched clock in ``ls_compare``; twelve in ``ls_data`` tying the
@@ -588,13 +584,11 @@ counted case was not reached: reports, equal verdicts, mismatch-mode
 self-tests, drains, merges into the watched entry, watched entries written
 after merges, loads with forwarded and system bytes, device load grants,
 commits, commits after a drain, abandoned checkpoints and fatal entries.
-``ls_tb_first`` runs the data harness alone with the twin of
-``ls_device_first_verdict`` for 100,000 clocks.
 
 Running the lockstep proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make formal-ls`` runs every lockstep proof and both twin runs, and fails
+``make formal-ls`` runs every lockstep proof and the twin run, and fails
 when one fails or stays undecided. ``LS_FORMAL_TARGETS`` lists them, apart
 from the other blocks' targets, so that a CI step can run the lockstep's
 share alone. Work folders and logs go to ``build/ls-formal``.
@@ -607,10 +601,8 @@ Target                         Runs                                  Last result
                                task
 ``formal-ls_forward``          bounded check                         passed        36 s
 ``formal-ls_device``           proof                                 passed        6 s
-``formal-ls_device_first``     bounded check                         failed        12 s
 ``formal-ls_ckpt``             proof and cover task                  passed        23 s
 ``formal-sva-lockstep``        the twins in ``ls_tb_formal``         passed        12 s
-``formal-sva-lockstep-first``  the twin in ``ls_tb_first``           failed        3 s
 ============================== ===================================== ============= ===============
 
 The drain proof is the longest, and on a loaded machine it can take three

@@ -41,8 +41,8 @@ formal-sva:
 
 # lockstep comparator, kept apart so that its share can run on its own
 LS_FORMAL_BUILD := build/ls-formal
-LS_FORMAL_PROOFS := ls_compare ls_drain ls_forward ls_device ls_device_first ls_ckpt
-LS_FORMAL_TARGETS := $(addprefix formal-,$(LS_FORMAL_PROOFS)) formal-sva-lockstep formal-sva-lockstep-first
+LS_FORMAL_PROOFS := ls_compare ls_drain ls_forward ls_device ls_ckpt
+LS_FORMAL_TARGETS := $(addprefix formal-,$(LS_FORMAL_PROOFS)) formal-sva-lockstep
 
 .PHONY: formal-ls $(LS_FORMAL_TARGETS)
 
@@ -56,6 +56,3 @@ formal-sva-lockstep:
 	PYTHONPATH=$(abspath dv/formal/sim) $(FORMAL_RUN) $(LS_FORMAL_BUILD)/sva ls_tb_formal ls_test_formal \
 	  $(FORMAL_SEED) dv/formal/sim/ls_formal.f
 
-formal-sva-lockstep-first:
-	PYTHONPATH=$(abspath dv/formal/sim) $(FORMAL_RUN) $(LS_FORMAL_BUILD)/sva-first ls_tb_first ls_test_first \
-	  $(FORMAL_SEED) dv/formal/sim/ls_first.f

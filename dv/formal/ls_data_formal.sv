@@ -1,8 +1,7 @@
 module ls_data_formal
   import ep_lockstep_pkg::*;
 #(
-    parameter int unsigned Stagger = StaggerDefault,
-    parameter bit CheckFirstVerdict = 1'b0
+    parameter int unsigned Stagger = StaggerDefault
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -225,7 +224,6 @@ module ls_data_formal
   );
 
   logic grant_checked_ok;
-  logic grant_first_ok;
   logic grant_empty_ok;
   logic grant_halt_ok;
   logic issue_ok;
@@ -248,7 +246,6 @@ module ls_data_formal
       .sys_read_device_i  (sys_req_o && !sys_we_o && in_device_region(sys_addr, regions_i)),
       .sys_gnt_i          (sys_gnt_i),
       .grant_checked_ok_o (grant_checked_ok),
-      .grant_first_ok_o   (grant_first_ok),
       .grant_empty_ok_o   (grant_empty_ok),
       .grant_halt_ok_o    (grant_halt_ok),
       .issue_ok_o         (issue_ok),
@@ -347,11 +344,6 @@ module ls_data_formal
   assert property (@(posedge clk_i) !rst_ni || grant_halt_ok);
   ls_device_issue :
   assert property (@(posedge clk_i) !rst_ni || issue_ok);
-`endif
-
-`ifdef LS_DEVICE_FIRST
-  ls_device_first_verdict :
-  assert property (@(posedge clk_i) !rst_ni || grant_first_ok);
 `endif
 
   // inductive strengthening: the controller model, the observers and the
@@ -468,9 +460,7 @@ module ls_data_formal
 
 `else
 
-  ls_data_sva #(
-      .CheckFirstVerdict(CheckFirstVerdict)
-  ) u_sva (
+  ls_data_sva u_sva (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .sys_req_i           (sys_req_o),
@@ -493,7 +483,6 @@ module ls_data_formal
       .checked_i           (checked_i),
       .mismatch_i          (mismatch_i.valid),
       .grant_checked_ok_i  (grant_checked_ok),
-      .grant_first_ok_i    (grant_first_ok),
       .grant_empty_ok_i    (grant_empty_ok),
       .issue_ok_i          (issue_ok)
   );

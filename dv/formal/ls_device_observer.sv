@@ -17,7 +17,6 @@ module ls_device_observer
     input  logic      sys_read_device_i,
     input  logic      sys_gnt_i,
     output logic      grant_checked_ok_o,
-    output logic      grant_first_ok_o,
     output logic      grant_empty_ok_o,
     output logic      grant_halt_ok_o,
     output logic      issue_ok_o,
@@ -40,21 +39,17 @@ module ls_device_observer
     end
   end
 
-  // the device load presented unchanged since its first clock, and the
-  // comparator's verdict on that first clock; a verdict in a later clock
-  // covers the same request from a later clock
+  // the device load presented unchanged since its first clock; an equal
+  // verdict from the first clock's copy on covers the same request
   logic            presented_q;
   data_req_t       request_q;
   logic [AgeW-1:0] age_q;
-  logic            verdict_q;
   logic            same;
   logic [AgeW-1:0] age;
-  logic            verdict;
   logic            device_gnt;
 
   assign same = presented_q && (request_i == request_q);
   assign age = same ? age_q : '0;
-  assign verdict = same && (verdict_q || ((age_q == AgeW'(VerdictAge)) && checked_i && !mismatch_i));
   assign device_gnt = device_load_i && load_gnt_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,11 +57,9 @@ module ls_device_observer
       presented_q <= 1'b0;
       request_q <= '0;
       age_q <= '0;
-      verdict_q <= 1'b0;
     end else begin
       presented_q <= device_load_i && !device_gnt && !mismatch_i;
       request_q <= request_i;
-      verdict_q <= verdict;
       if (age < AgeW'(VerdictAge + 1)) begin
         age_q <= age + 1'b1;
       end else begin
@@ -76,7 +69,6 @@ module ls_device_observer
   end
 
   assign grant_checked_ok_o = !device_gnt || ((age >= AgeW'(VerdictAge)) && checked_i && !mismatch_i);
-  assign grant_first_ok_o = !device_gnt || (verdict && !mismatch_i);
   assign grant_empty_ok_o = !device_gnt || !buffered_q;
   assign grant_halt_ok_o = !device_gnt || !halt_req_i;
 

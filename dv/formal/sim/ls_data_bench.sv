@@ -1,8 +1,7 @@
 module ls_data_bench
   import ep_lockstep_pkg::*;
 #(
-    parameter int unsigned Stagger = StaggerDefault,
-    parameter bit CheckFirstVerdict = 1'b0
+    parameter int unsigned Stagger = StaggerDefault
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -195,8 +194,7 @@ module ls_data_bench
   end
 
   ls_data_formal #(
-      .Stagger(Stagger),
-      .CheckFirstVerdict(CheckFirstVerdict)
+      .Stagger(Stagger)
   ) u_harness (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

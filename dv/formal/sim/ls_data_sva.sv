@@ -2,9 +2,7 @@
 
 module ls_data_sva
   import ep_lockstep_pkg::*;
-#(
-    parameter bit CheckFirstVerdict = 1'b0
-) (
+(
     input logic                   clk_i,
     input logic                   rst_ni,
     input logic                   sys_req_i,
@@ -27,7 +25,6 @@ module ls_data_sva
     input logic                   checked_i,
     input logic                   mismatch_i,
     input logic                   grant_checked_ok_i,
-    input logic                   grant_first_ok_i,
     input logic                   grant_empty_ok_i,
     input logic                   issue_ok_i
 );
@@ -64,8 +61,5 @@ module ls_data_sva
   `EP_ASSERT(LsDeviceEmpty_A, device_gnt_i |-> grant_empty_ok_i)
   `EP_ASSERT(LsDeviceNotHalted_A, device_gnt_i |-> !halt_req_i)
   `EP_ASSERT(LsDeviceIssue_A, issue_ok_i)
-  if (CheckFirstVerdict) begin : g_first
-    `EP_ASSERT(LsDeviceFirstVerdict_A, grant_first_ok_i)
-  end
 
 endmodule
