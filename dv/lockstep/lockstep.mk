@@ -32,3 +32,15 @@ synth-lockstep:
 	mkdir -p $(LS_SYNTH_DIR)
 	$(LS_SYNTH_CMD) > $(LS_SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(LS_SYNTH_DIR)/synth.log; exit 1; }
 	@grep -e '$(SYNTH_SUMMARY_PATTERN)' $(LS_SYNTH_DIR)/synth.log || { echo "no synthesis summary"; exit 1; }
+
+# make ci: the lockstep comparator's steps and the test modules its summary counts
+CI_STEPS += test-ls mutants-ls formal-ls lint-ls elab-ls
+CI_TEST_TARGETS += $(LS_TEST_TARGETS)
+
+.PHONY: ci-test-ls ci-mutants-ls ci-formal-ls ci-lint-ls ci-elab-ls
+
+ci-test-ls: ; +@$(TIMED) test ls -- $(CI_TEST) --output-sync=target $(LS_TEST_TARGETS)
+ci-mutants-ls: ; +@$(TIMED) mutants ls -- $(CI_MAKE) mutants-lockstep-ci
+ci-formal-ls: ; +@$(TIMED) formal ls -- $(CI_MAKE) --output-sync=target $(LS_FORMAL_TARGETS)
+ci-lint-ls: ; +@$(TIMED) lint ls -- $(CI_MAKE) $(LS_LINT_TARGETS)
+ci-elab-ls: ; +@$(TIMED) elab ls -- $(CI_MAKE) $(LS_ELAB_TARGETS)
