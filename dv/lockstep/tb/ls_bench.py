@@ -23,6 +23,7 @@ from dataclasses import dataclass
 from pathlib import Path
 
 from cocotb.handle import ArrayObject
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, First, Lock, RisingEdge, Timer, ValueChange
 
 from ls_iss import STATE_WORDS, DeviceAccess, device_index
@@ -145,6 +146,7 @@ class AxiMaster:
         self.timeout = timeout
         self.lock = Lock()
         self.last_time = None
+        self.last_step = None
 
     async def transfer(self, write, address, data=0, strobe=0xF):
         """(response, read data) of one transfer."""
@@ -162,6 +164,7 @@ class AxiMaster:
                 raise BenchError(f"AXI {'write' if write else 'read'} 0x{address:03x}: no handshake or response "
                                  f"in {self.timeout} clocks")
             self.last_time = _int(e.done_time)
+            self.last_step = get_sim_time("step")
             return _int(e.response), _int(e.read_data)
 
 
@@ -196,6 +199,11 @@ class LockstepBench:
 
     def now(self):
         """The current clock of the time base."""
+        # in the time step that ends a transfer, return the clock the master
+        # recorded, because simulators differ in whether chip_time has moved
+        # by the time python wakes on done
+        if self.axi.last_step == get_sim_time("step"):
+            return self.axi.last_time
         return _int(self.dut.chip_time)
 
     async def wait_clocks(self, count):
