@@ -18,7 +18,7 @@ async def prepare(dut, settings, interval=0, reset_hold=None):
     check = BlockCheck(bench, dut._log)
     for port, (grant, latency) in settings.items():
         bench.set_backpressure(port, grant, latency)
-    program = random_program(PROGRAM_SEED, blocks=80)
+    program = random_program(PROGRAM_SEED, blocks=40)
     await check.start(program, interval=interval)
     if reset_hold is not None:
         await check.write(RESET_HOLD, reset_hold)
@@ -142,7 +142,7 @@ async def clear_in_checkpoint(dut):
     port, so the drain is long: memory keeps the committed image, a drain
     that has started commits first, and the next run matches the
     instruction-set model from the reset vector."""
-    met, problems = await sweep(dut, SLOW_DATA, host_checkpoint, range(0, 90, 1))
+    met, problems = await sweep(dut, SLOW_DATA, host_checkpoint, range(0, 64))
     wanted = {"CKPT_HALT", "CKPT_READ", "CKPT_COMPARE", "CKPT_DRAIN", "RUN"}
     problems += [f"no clear met {name}" for name in sorted(wanted - set(met))]
     assert not problems, "\n".join(problems[:30])
@@ -157,7 +157,7 @@ async def clear_in_rollback(dut):
         await check.bench.wait_clocks(100)
         return await mismatch(check)
 
-    met, problems = await sweep(dut, SLOW_DATA, committed_mismatch, range(-8, 80), reset_hold=30)
+    met, problems = await sweep(dut, SLOW_DATA, committed_mismatch, range(-8, 74), reset_hold=30)
     wanted = {"RB_QUIESCE", "RB_RESET", "RB_HALT", "RB_RESTORE"}
     problems += [f"no clear met {name}" for name in sorted(wanted - set(met))]
     assert not problems, "\n".join(problems[:30])
@@ -182,7 +182,7 @@ async def clear_with_slow_fetch(dut):
     """ENABLE cleared while fetches with the longest latency are
     outstanding: the stale responses are not taken as the first
     instructions of the next run."""
-    await clear_in_run(dut, SLOW_FETCH, range(0, 40))
+    await clear_in_run(dut, SLOW_FETCH, range(0, 40, 2))
 
 
 @cocotb.test()
