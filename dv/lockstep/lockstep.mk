@@ -11,6 +11,7 @@ include dv/lockstep/tests.mk
 include dv/lockstep/mutants.mk
 include dv/lockstep/coverage.mk
 include dv/lockstep/signoff.mk
+include dv/lockstep/campaign.mk
 
 .PHONY: lint-lockstep lint-lockstep-sim lint-lockstep-synth elab-lockstep synth-lockstep
 
