@@ -746,48 +746,47 @@ def rollbacks_of(entries):
     return [entry for entry in entries if entry.kind == EVENT_ROLLBACK]
 
 
-def check_device_accesses(expected, observed, repeats, is_load):
-    """Problems with the device accesses `observed`, in the order the devices
-    saw them, against `expected` from the fault-free run. Every access must
-    come in expected order. The only extra accesses allowed are loads run
-    again after a rollback: a run of loads that repeats the latest loads
-    since the last expected store. `repeats` is the number of rollbacks
-    whose entry has device_repeat set and that resumed, and must equal the
-    number of repeated runs found."""
-    problems = []
-    position = 0
-    runs = 0
-    index = 0
-    while index < len(observed):
-        access = observed[index]
-        if position < len(expected) and access == expected[position]:
-            position += 1
-            index += 1
+def device_problems(expected, observed, entries, records=()):
+    """Device accesses against the fault-free run, with the loads that each
+    rollback marked device_repeat taken out by the log's clocks. Loads are
+    placed by clock rather than by value, because a repeated load can equal
+    the next load of the program. An access counts from the clock of its
+    grant to core A, one clock before the system port first shows it
+    (records of that port), because a load shown but not yet granted when a
+    rollback starts still reaches the device and is issued again."""
+    shown = {(record.grant, record.address >> 2): record.first for record in records}
+    marks = [(entry.time, 1, entry) for entry in entries if entry.kind in (EVENT_CHECKPOINT, EVENT_ROLLBACK)]
+    issued = [(shown.get((access.time, access.address >> 2), access.time + 1) - 1, 0, access)
+              for access in observed]
+    items = sorted(issued + marks, key=lambda item: item[:2])
+    kept, since, pending, problems = [], [], [], []
+    for time, _, item in items:
+        if isinstance(item, LogEntry):
+            if item.kind == EVENT_CHECKPOINT:
+                if pending:
+                    problems.append(f"{len(pending)} device loads not repeated before {item}")
+                since, pending = [], []
+                continue
+            if since and not item.device_repeat:
+                problems.append(f"{item} follows {len(since)} uncommitted device loads without device_repeat")
+            if item.device_repeat and not since and not pending:
+                problems.append(f"{item} has device_repeat with no uncommitted device load")
+            since, pending = [], since + pending
             continue
-        start = position
-        while start > 0 and is_load(expected[start - 1]):
-            start -= 1
-        run = _repeated_run(expected[start:position], observed[index:], is_load)
-        if run:
-            runs += 1
-            index += run
+        key = access_key(item)
+        if not item.write and pending and pending[0] == key:
+            pending.pop(0)
+            since.append(key)
             continue
-        problems.append(f"device access {index} {access} where {expected[position] if position < len(expected) else 'none'} "
-                        f"was expected")
-        return problems
-    if position != len(expected):
-        problems.append(f"{len(expected) - position} expected device accesses missing, next {expected[position]}")
-    if runs != repeats:
-        problems.append(f"{runs} repeated device load runs with {repeats} rollbacks marked device_repeat")
+        kept.append(key)
+        if not item.write:
+            since.append(key)
+    wanted = [access_key(access) for access in expected]
+    if kept != wanted:
+        index = next((i for i, (a, b) in enumerate(zip(kept, wanted)) if a != b), min(len(kept), len(wanted)))
+        problems.append(f"device access {index} of {len(kept)}: {kept[index:index + 2]}, expected "
+                        f"{wanted[index:index + 2]} of {len(wanted)}")
     return problems
-
-
-def _repeated_run(loads, observed, is_load):
-    for first in range(len(loads)):
-        tail = loads[first:]
-        if len(observed) >= len(tail) and all(is_load(a) for a in tail) and list(observed[:len(tail)]) == tail:
-            return len(tail)
-    return 0
 
 
 # the model beside a running testbench
@@ -799,17 +798,6 @@ def access_key(access):
     """A device access as kind, word, byte enables and the enabled bytes."""
     lanes = sum(0xFF << 8 * lane for lane in range(4) if access.be >> lane & 1)
     return access.write, access.address >> 2, access.be, access.data & lanes
-
-
-def resumed_repeats(entries):
-    """Rollbacks marked device_repeat that were not followed by the fatal state."""
-    count = 0
-    for index, entry in enumerate(entries):
-        following = entries[index + 1] if index + 1 < len(entries) else None
-        if entry.kind == EVENT_ROLLBACK and entry.device_repeat and not (
-                following and following.kind == EVENT_FATAL):
-            count += 1
-    return count
 
 
 class BlockCheck:
@@ -966,9 +954,8 @@ class BlockCheck:
         model result) after the final checkpoint: memory, slot, device
         accesses with the repeats that rollbacks allow, both cores' state."""
         found = await self.bench.differences(expected, device_loads=False)
-        found += check_device_accesses([access_key(a) for a in expected.device_log],
-                                       [access_key(a) for a in self.bench.device_log()],
-                                       resumed_repeats(self.entries), lambda key: not key[0])
+        found += device_problems(expected.device_log, self.bench.device_log(), self.entries,
+                                 self.records("data_sys"))
         for core in (0, 1):
             state = self.bench.core_state(core)
             found += [f"core {core} state word {word} is {value:#x}, expected {expected.state[word]:#x}"

@@ -11,7 +11,7 @@ from ls_bench import (FAULT_ALERT, FAULT_FLIP, FAULT_NO_HALT, FAULT_OUTPUT, FAUL
 from ls_iss import STATE_WORDS, Iss, run_program
 from ls_model import (ALERT_A, ALERT_B, CKPT_INTERVAL, CONTROL, EVENT_CHECKPOINT, EVENT_FATAL, EVENT_ROLLBACK,
                       EVENT_SLOT_FIXED, FATAL, HALT_TIMEOUT, HALT_TIMEOUT_CAUSE, MAX_ROLLBACKS, MISMATCH, PARITY,
-                      RESET_HOLD, ROLLBACK_LIMIT, SLOT_ERROR, STATUS, BlockCheck, LogEntry, access_key, differing_clock,
+                      RESET_HOLD, ROLLBACK_LIMIT, SLOT_ERROR, STATUS, BlockCheck, access_key, differing_clock,
                       mismatch_clock, report_of)
 from ls_programs import random_program
 
@@ -69,61 +69,6 @@ def campaign_seeds():
     return tuple(range(int(first), int(first) + count))
 
 
-def device_problems(expected, observed, entries, records=()):
-    """Device accesses against the fault-free run, with the loads that each
-    rollback marked device_repeat taken out by the log's clocks. Loads are
-    placed by clock rather than by value, because a repeated load can equal
-    the next load of the program. An access counts from the clock of its
-    grant to core A, one clock before the system port first shows it
-    (records of that port), because a load shown but not yet granted when a
-    rollback starts still reaches the device and is issued again."""
-    shown = {(record.grant, record.address >> 2): record.first for record in records}
-    marks = [(entry.time, 1, entry) for entry in entries if entry.kind in (EVENT_CHECKPOINT, EVENT_ROLLBACK)]
-    issued = [(shown.get((access.time, access.address >> 2), access.time + 1) - 1, 0, access)
-              for access in observed]
-    items = sorted(issued + marks, key=lambda item: item[:2])
-    kept, since, pending, problems = [], [], [], []
-    for time, _, item in items:
-        if isinstance(item, LogEntry):
-            if item.kind == EVENT_CHECKPOINT:
-                if pending:
-                    problems.append(f"{len(pending)} device loads not repeated before {item}")
-                since, pending = [], []
-                continue
-            if since and not item.device_repeat:
-                problems.append(f"{item} follows {len(since)} uncommitted device loads without device_repeat")
-            if item.device_repeat and not since and not pending:
-                problems.append(f"{item} has device_repeat with no uncommitted device load")
-            since, pending = [], since + pending
-            continue
-        key = access_key(item)
-        if not item.write and pending and pending[0] == key:
-            pending.pop(0)
-            since.append(key)
-            continue
-        kept.append(key)
-        if not item.write:
-            since.append(key)
-    wanted = [access_key(access) for access in expected]
-    if kept != wanted:
-        index = next((i for i, (a, b) in enumerate(zip(kept, wanted)) if a != b), min(len(kept), len(wanted)))
-        problems.append(f"device access {index} of {len(kept)}: {kept[index:index + 2]}, expected "
-                        f"{wanted[index:index + 2]} of {len(wanted)}")
-    return problems
-
-
-class CampaignCheck(BlockCheck):
-
-    async def run_problems(self, expected):
-        found = await self.bench.differences(expected, device_loads=False)
-        found += device_problems(expected.device_log, self.device_log(), self.entries, self.records("data_sys"))
-        for core in (0, 1):
-            state = self.bench.core_state(core)
-            found += [f"core {core} state word {word} is {value:#x}, expected {expected.state[word]:#x}"
-                      for word, value in enumerate(state) if value != expected.state[word]]
-        return found
-
-
 async def store_nearby(dut, clocks=3):
     """Whether core A presents a store in any of the next clocks, waited out
     edge by edge. A store pushes or merges into the buffer a clock or two
@@ -147,7 +92,7 @@ class Campaign:
         self.seed = seed
         self.rng = random.Random(seed)
         self.bench = LockstepBench(dut, seed=seed)
-        self.check = CampaignCheck(self.bench, dut._log)
+        self.check = BlockCheck(self.bench, dut._log)
         self.faults = []
         self.next_slot = 0
         self.touched_words = set()

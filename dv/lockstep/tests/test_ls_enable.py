@@ -2,11 +2,11 @@ import cocotb
 from cocotb.triggers import First, RisingEdge, Timer
 
 from ls_bench import FAULT_OUTPUT, SLVERR, LockstepBench
-from ls_iss import Iss, run_program
+from ls_iss import Iss
 from ls_model import (COMMIT_SEQ, CONTROL, EVENT_CHECKPOINT, EVENT_FATAL, FATAL, MAX_ROLLBACKS, PHASE_NAMES,
-                      RESET_HOLD, SLOT_FIRST, STATUS, BlockCheck, mismatch_clock)
+                      RESET_HOLD, SLOT_FIRST, STATUS, BlockCheck, device_problems, mismatch_clock)
 from ls_programs import Program, random_program
-from test_ls_campaign import committed_image_problems, device_problems
+from test_ls_campaign import committed_image_problems
 
 PROGRAM_SEED = 21
 SLOW_DATA = {"data": (40, (2, 8)), "instr": (100, (1, 2))}
