@@ -209,9 +209,12 @@ def main_all(args):
             hint = first.index(module) if module in first else len(first)
             pool.submit((1, -durations.get(module, 1e9), hint, order), run_module, module, top)
 
-    # the old binary goes first, so that a failed build leaves none to run
+    # the old binary goes first, so that a failed build leaves none to run;
+    # its archive goes too, because Verilator's make file has '..' on VPATH,
+    # and with nothing to compile make takes the build folder for the binary
     def build_top(top, filelist):
         (build_root / top / top).unlink(missing_ok=True)
+        (build_root / top / "Vtop__ALL.a").unlink(missing_ok=True)
         command = [sys.executable, __file__, "build", top, filelist, str(build_root / top), str(args.jobs)]
         with open(build_root / f"build_{top}.runner.log", "w") as out:
             status, *seconds = run_timed(command, MODULE_TIMEOUT_S, stdout=out, stderr=subprocess.STDOUT)
