@@ -1,17 +1,21 @@
 # Epernay-BC
 
-Epernay-BC is a set of MIL-STD-1553B IP blocks in SystemVerilog for IHP
-SG13G2 at one 64 MHz clock. Each block is usable alone.
+Epernay-BC is a set of IP blocks in SystemVerilog for IHP SG13G2: a
+MIL-STD-1553B bus controller and remote terminal at one 64 MHz clock, and
+companion blocks for the same avionics chip, of which the dual-core lockstep
+comparator at 100 MHz is the first. Each block is usable alone.
 
 | Block | Top | File list | State |
 | --- | --- | --- | --- |
 | bus controller | `ep_bc` | `rtl/ep_bc.f` | version 1.1 (changes since 1.0 below) |
 | remote terminal | `ep_rt` | `rtl/ep_rt.f` | version 1.0 |
+| lockstep comparator | `ep_lockstep` | `rtl/ep_lockstep.f` | first version, every feature of its specification built and tested at the top level |
 
-The units that both blocks use (Manchester encoder, decoder, synchronizer,
+The units that two blocks use (Manchester encoder, decoder, synchronizer,
 reset and RAM wrappers, AXI4-Lite slave, RAM arbiter) and the word-level types
-of `ep_common_pkg` are in `rtl/common/`, which neither block owns. Each
-block's file list holds its own units and the common ones only.
+of `ep_common_pkg` are in `rtl/common/`, which no block owns. Each block's
+file list holds its own units and the common ones only. The lockstep
+comparator takes the reset synchronizer and the AXI4-Lite slave from there.
 
 ## Bus controller
 
@@ -161,6 +165,76 @@ top-level test checked against the Python reference model in `dv/rt/tb`.
   interrupt causes with a mask and `irq_o`, event log ring with overflow
   count, RAM arbiter, post-reset pass over every state row.
 
+## Lockstep comparator
+
+The lockstep comparator `ep_lockstep` runs two identical processor cores as
+one, at 100 MHz. Core A talks to the system, and core B runs the same
+program `Stagger` clocks behind it (1 to 4, default 2) on a replay of core
+A's inputs. The block compares 137 output bits of the two cores in every
+clock, holds core A's stores in a buffer until a checkpoint has verified
+them, and on a difference rolls both cores back to the last checkpoint, a
+SECDED-protected copy of their architectural state. It works with any core
+that meets the core contract of its specification.
+
+```
+              AXI4-Lite slave, time_i                       irq_o, fatal_o
+                        |                                         ^
+          +-------------v-------------+    events    +------------+----------+
+          | ep_lockstep_host          |<-------------| ep_lockstep_ckpt      |
+          | registers, counters,      |------------->| phases, halt, reset,  |
+          | event log, interrupts     |   settings   | state port, two slots |
+          +-------------+-------------+              +---+-----------+---+---+
+                        | self-test          reports     |   grants, |   | drain,
+          +-------------v-------------+<-----------------+   drop    |   | flush
+ core A ->| ep_lockstep_compare       |                              |   |
+ core B ->| core A delayed against B  |---- verdicts ----+           |   |
+          +---------------------------+                  |           |   |
+                                                    +----v-----------v-+ |
+ core A data requests ----------------------------->| ep_lockstep_data |<+--> system data port
+                                                    +--------^---------+ |
+                                                             |           |
+                                                    +--------v-----------v-+
+                                                    | ep_lockstep_store     |
+                                                    | 32 entries, forwarding|
+                                                    +-----------------------+
+ core A fetches --> ep_lockstep_fetch ----------------------------------------> system instruction port
+
+ core A inputs (checkpoint controller, fetch, data, irq_i) --> ep_lockstep_replay --> core B inputs
+```
+
+Each feature below is in the unit the lockstep comparator's architecture
+names, wired into `ep_lockstep`, and driven through the ports by at least one
+passing top-level test checked against the Python reference model and the
+instruction-set model in `dv/lockstep/tb`.
+
+- Input replay: core B's whole input vector is core A's `Stagger` clocks
+  later, core resets, halt requests, state-port traffic and interrupts
+  included.
+- Comparator: core A's outputs delayed to core B's timeline in four groups
+  (fetch, data, state, control), the lowest differing bit, a report two
+  clocks after core B drives the difference, an equal verdict in every clock
+  for the device load hold, and the self-test in report and mismatch modes.
+- Fetch path: a one-entry slice to the system instruction port with one
+  request a clock and one clock of added latency, responses passed in the
+  clock they arrive, device-region fetches refused with an error.
+- Data path: four device regions, normal loads through a slice with two
+  clocks of added latency and store-buffer forwarding, stores answered by
+  the block, device loads held for the comparator's verdict and issued only
+  with the buffer empty, in-order responses.
+- Store buffer: 32 program-order entries with parity, merging only into the
+  youngest open entry, device stores in entries of their own, forwarding
+  with the youngest byte winning, a high-water mark derived from the halt
+  path, a drain with up to 8 writes outstanding.
+- Checkpoint controller: checkpoints by the interval timer, the high-water
+  mark, device accesses and the host; the halt, state read, comparison wait,
+  parity check, drain and commit; rollbacks with quiesce, reset, halt and
+  restore from the committed slot, or a restart before the first
+  checkpoint; two slots with a Hsiao (39,32) SECDED code; `MAX_ROLLBACKS`,
+  `HALT_TIMEOUT`, the fatal state, and `ENABLE` clear and set.
+- Host unit: AXI4-Lite slave, registers with their stored-value rules,
+  13 saturating counters, interrupt causes with a mask, a 16-entry event log
+  with an overflow count, the read window on the committed slot.
+
 ## Documents
 
 | Document | Contents |
@@ -169,13 +243,17 @@ top-level test checked against the Python reference model in `dv/rt/tb`.
 | `doc/microarchitecture.rst` | bus controller: units and the contracts between them, and the common units |
 | `doc/rt/interface.rst` | remote terminal: ports, registers, message RAM, timing reference points, errors, mode codes, buffers and every rule seen from outside |
 | `doc/rt/microarchitecture.rst` | remote terminal: units and the contracts between them |
-| `doc/design_review.rst` | review findings of both blocks, fixes and covering tests |
-| `doc/models.rst` | protocol models of both blocks and what they decided |
+| `doc/lockstep/interface.rst` | lockstep comparator: ports, the core contract, ordering, checkpoints, rollbacks, registers, timing reference points and the outcome wherever requests meet |
+| `doc/lockstep/microarchitecture.rst` | lockstep comparator: units, the contracts between them and the fault injection points |
+| `doc/lockstep/testplan.rst` | lockstep comparator test plan, cover points and coverage |
+| `doc/design_review.rst` | review findings of every block, fixes and covering tests |
+| `doc/models.rst` | protocol models of every block and what they decided |
 | `doc/formal.rst` | formal properties and results |
 | `doc/testplan.rst` | bus controller test plan and cover points |
 | `doc/rt/testplan.rst` | remote terminal test plan |
 | `sw/include/ep_bc_regs.h` | bus controller register and RAM layout header for software |
 | `sw/include/ep_rt_regs.h` | remote terminal register and RAM layout header for software |
+| `sw/include/ep_lockstep_regs.h` | lockstep comparator register header for software |
 | `tools/README.rst` | the tools and the step each one runs |
 
 ## Building and testing
@@ -186,12 +264,13 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs, for both blocks, `lint` (Verilator `-Wall` and slang on the
+It runs, for every block, `lint` (Verilator `-Wall` and slang on the
 simulation and synthesis builds, waivers with reasons in
-`rtl/lint/verilator.vlt` and `rtl/lint/ep_rt.vlt`), `elab` (synthesis reads
-the whole design and refuses latches, combinational loops, undriven and
-multiply driven nets), `test` (the decoder testbench and every top-level
-cocotb test of both blocks on the team's simulator, each once, in parallel,
+`rtl/lint/verilator.vlt`, `rtl/lint/ep_rt.vlt` and `rtl/lint/ep_lockstep.vlt`),
+`elab` (synthesis reads the whole design and refuses latches, combinational
+loops, undriven and multiply driven nets), `test` (the decoder testbench and
+every top-level cocotb test of every block on the team's simulator, each
+once, in parallel,
 from a random initial state with assertions on; it closes with one
 `N passed, N failed` line, which `make ci` prints again last), `formal` (the
 proofs side by side, and the SVA twins of the proved properties on the
@@ -244,15 +323,25 @@ Further targets, all outside CI:
 | `make gate` | the reset-from-X check and the one-message BC-RT test on the bus controller's synthesized netlist, with the kit's cell and RAM models and no timing |
 | `make jitter` | the decoder's jitter patterns, 10,000 words each |
 | `make jitter-sweep` | the largest jitter at which every decoder pattern decodes with no word error, for information |
-| `make model` | the Murphi protocol models of both blocks |
+| `make model` | the Murphi protocol models of every block |
 | `make mutants`, `make mutants-rt` | every row of `dv/mutants/mutants.tsv` and `dv/mutants/rt_mutants.tsv`, deliberate one-line test bugs |
 | `make coverage` | line, branch and cover point coverage of both blocks' top-level tests under Verilator, against a 90 % goal, run at each release and each coverage closure |
 | `make coverage-rt` | the remote terminal's share of `make coverage` alone |
 | `make rt-illegal-sweep` | every one of the 4,096 illegal-command table bits against the remote terminal's model |
+| `make synth-lockstep` | synthesis of the whole lockstep comparator for IHP SG13G2, slow corner, 100 MHz |
+| `make pnr-lockstep` | synthesis, then layout of the whole lockstep comparator from `syn/ls_config.mk` and `syn/ep_lockstep.sdc`, its sign-off figures, and the routed netlist's equivalence with the RTL |
+| `make equiv-synth-lockstep` | equivalence of the lockstep comparator's synthesized netlist with the RTL |
+| `make gate-lockstep` | the reset-from-X check and the smoke test's program on the lockstep comparator's synthesized netlist |
+| `make lockstep-campaign` | the lockstep fault campaign on many seeds at every `Stagger` (`CAMPAIGN_SEEDS`, `CAMPAIGN_FIRST`, `CAMPAIGN_STAGGERS`, `CAMPAIGN_JOBS`) |
+| `make coverage-lockstep` | the lockstep comparator's share of `make coverage` alone |
+| `make mutants-lockstep` | every row of `dv/mutants/ls_mutants.tsv`, deliberate one-line test bugs |
+| `make test-ls-NAME LS_STAGGER=N` | one lockstep test module on a build with `Stagger` N (1 to 4) |
 
 The bus controller has about 31,000 cells after synthesis and the remote
 terminal about 23,000, fewer than 40,000, so `make pnr` and `make pnr-rt`
-lay each out whole. A `make pnr` run took about 4
+lay each out whole. The lockstep comparator has about 55,000, and
+`make pnr-lockstep` lays it out whole too, because that run finished in
+about 15 minutes. A `make pnr` run took about 4
 minutes with five layout threads, synthesis and the routed equivalence check
 included. The message RAM wrapper `rtl/common/lib/ep_sram_2048x64.sv`
 instantiates `RM_IHPSG13_1P_2048x64_c2_bm_bist` when `SYNTHESIS` is defined
