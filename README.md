@@ -443,9 +443,35 @@ The five latest paths of `make synth-rt` at the slow corner:
 | 2.22 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[62]` |
 | 2.36 ns | `u_cmd.cmd_valid_q` | `u_msg.u_timer.count_q[14]` |
 
+### Lockstep comparator
+
+The figures below were measured at `Stagger` 2, `StateWords` 40, a system
+response bound `L` of 8 and a core halt bound `H` of 64 in the testbench,
+unless a row says otherwise.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| a difference on a compared output reported | within two clocks of core B driving it | reported two clocks after core B drives it; the rollback and its log entry at `t + 3` in every group, at every `Stagger` | `make test-ls-timing`, `make test-ls-rollback` |
+| added fetch latency, added load latency | at most one and two clocks | 1 clock for 366 fetches, 2 clocks for 43 loads; stores answered in the clock after their grant | `make test-ls-timing` |
+| requests per clock on the system ports | one a clock | the data port granted in 11 consecutive clocks and the fetch port in 2, the core model's limit of two outstanding fetches | `make test-ls-timing` |
+| checkpoint duration, first halted clock to the halt release | at most `StateWords + Stagger + n + L + 16` | 80 clocks for 29 stores against 95, 67 for 16 against 82 with responses in the next clock; 90 against 95 and 75 against 82 with every response 8 clocks after its grant | `make test-ls-timing` |
+| rollback duration, core B's difference to the halt release | at most `RESET_HOLD + StateWords + Stagger + n + H + 2L + 32` | 58 clocks against 158 and 88 against 194; 86 against 187 for a fault during a drain of 29 stores | `make test-ls-timing` |
+| one fault, one rollback | exactly one, every `Stagger` | exactly one for every fault kind on either core at `Stagger` 1 to 4 with `RESET_HOLD` 1 | `make test-ls-stagger1` to `test-ls-stagger4` |
+| top-level tests | all pass | TBD_TESTS | `make ci` (`ci-test-ls`) |
+| random programs with many faults each, against the fault-free run | same memory and state, or the fatal state for a stated reason; every device access as in the fault-free run but for marked repeats | 600 runs, 150 seeds at each `Stagger` from 1 to 4: 8,253 faults injected, 7,031 rollbacks, 224 ends in the fatal state (201 for the rollback limit, 23 for an uncorrectable slot word), 0 failed runs; 16 seeds at `Stagger` 2 in CI | `make lockstep-campaign`, `make test-ls-campaign` |
+| protocol models: ordering, device accesses exactly once, no device load before its verdict or ahead of a store, forwarding | no error, no deadlock | 61,398 and 3,869 states, no error; each of the nine rejected rules gives its counterexample | `make model` |
+| formal properties | proved | 18 properties proved by k-induction (depth 4 to 20) on the replay and comparator (at `Stagger` 1, 2 and 4), the store buffer and data path, and the checkpoint controller; the forwarding rule bounded to 8 clocks; SVA twins pass under random traffic | `make formal-ls` (in `make ci`) |
+| mutants, 30 rows | every one killed, at most two waived | TBD_MUTANTS | `make mutants-lockstep` |
+| line and branch coverage of `rtl/lockstep` | 90 % | 99.4 % of 536 points after 21 listed exclusions (`rtl/common` 96.7 % of 30, reported apart); 98 of 98 test-plan cover points; 41 of 56 RTL cover properties | `make coverage-lockstep` |
+| synthesis, IHP SG13G2 slow corner, 100 MHz, built for nine tenths of the period | no negative slack | 55,179 cells (9,618 flops), area 897,429 µm², met with 1.03 ns by the synthesis estimate; latest path `core_data_addr_i[7]` to `core_data_gnt_o[0]` | `make synth-lockstep` |
+| layout, IHP SG13G2, whole block, 100 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 73,642 cells (fill excluded), 1,108,339 µm² in a 1,685,295 µm² core (65.8 %), die 1340 × 1340 µm; worst setup slack +1.117 ns slow, +2.650 ns fast (both `core_data_addr_i[22]` to `core_data_gnt_o[0]`); worst hold slack +0.338 ns slow, +0.166 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-lockstep` |
+| equivalence, routed and synthesized netlists against RTL | proved | equivalent, 370 outputs compared, 0 differences, for each | `make pnr-lockstep`, `make equiv-synth-lockstep` |
+| synthesized netlist started from X | every control output known after reset | the outputs that `rst_ni` holds low known and 0 from its fall (626 cycles), the other control outputs known and 0 in reset (624 cycles), one write and one read served after reset | `make gate-lockstep` (`gate-ls-reset`) |
+| the smoke test's program on the synthesized netlist | passes | passes: memory, slot and device log equal to the instruction-set model | `make gate-lockstep` (`gate-ls-smoke`) |
+
 ## Known issues
 
-### Both blocks
+### Bus controller and remote terminal
 
 | Issue | Reason |
 | --- | --- |
@@ -497,3 +523,19 @@ The five latest paths of `make synth-rt` at the slow corner:
 | The equivalence check can end undecided on a real fault: an AND swapped for an OR in the routed netlist gave no answer after 177 s in a probe, where an inverted output was found in 140 s | an undecided check fails `make pnr-rt`, so such a fault cannot pass, but the checker does not name it |
 | The AXI slave's ready outputs depend on the valid inputs in the same cycle, so the fast corner's latest path runs from `s_axi_wvalid_i` to `s_axi_awready_o` | AXI4-Lite allows it and it meets timing, but the port budget of that path is shared with the master |
 | Tests run on seed 1 in CI; the random regression runs three seeds | a seed sweep of the directed tests was not run |
+
+### Lockstep comparator
+
+| Issue | Reason |
+| --- | --- |
+| A store that finds the store buffer full and is withdrawn at the halt request is not shown by any top-level test | a core that meets the contract never fills the buffer: the halt request rises two clocks after the 27th store is granted, so the buffer peaks at 30 entries (`test_ls_full`); the withdrawal is shown by the protocol model (`NO_WITHDRAW_AT_HALT`) only |
+| A store buffer entry whose bit flips after the checkpoint's parity check, during its drain, is written to the system unseen | parity is checked once, in the clock before the drain, as the specification states; the fault campaign leaves such flips out |
+| The forwarding property is bounded to 8 clocks from reset, and the checkpoint budget proof takes the drain's length as given | k-induction of the forwarding rule did not close within a CI run's time; the full 32-entry case is covered by its SVA twin in simulation and by the top-level tests |
+| The fetch path, the host unit and the top level's reset gating have no formal proof | their rules are covered by the top-level tests and assertions only |
+| CI runs the lockstep test modules at `Stagger` 2, and `test_ls_stagger` at 1 to 4 | the other modules were run at 1, 3 and 4 outside CI, and the campaign covers every `Stagger` in `make lockstep-campaign`; coverage is measured at `Stagger` 2 |
+| 15 of 56 RTL cover properties of `rtl/lockstep` are not reached, among them a self-test that expires after 256 clocks, the log's overflow count saturating at 65,535, and several meetings of two events in one clock | `doc/lockstep/testplan.rst` (Coverage) lists each with its reason and the stimulus it needs |
+| The 0.2 ns hold margin costs 10,477 hold buffers (most of the growth from 55,179 to 73,642 cells) and is not reached at the fast corner (+0.166 ns) | hold is met at both corners |
+| The latest path at both corners runs from `core_data_addr_i` to `core_data_gnt_o[0]` through the region decode in one clock | the store grant is given in the clock the store is presented, as the specification requires; it meets timing but uses both port budgets |
+| The layout's GDS has not been checked with the kit's DRC and LVS decks; the gate-level runs are zero-delay and at the default `Stagger` and `StateWords` | only the router's DRC was run; timing is signed off by the layout's static timing |
+| `syn/ls_signoff.mk`, `dv/lockstep/coverage.mk` and `tb_gate_ls_reset.sv` repeat the shape of the remote terminal's files | the recipes read each block's own variables |
+| Tests run on seed 1 in CI | a seed sweep was run for the random fault modules only (`LS_RANDOM_SEEDS`, 160 runs) and for the campaign |
