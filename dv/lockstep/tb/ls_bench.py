@@ -261,13 +261,18 @@ class LockstepBench:
             raise BenchError("stores after halt must be 0 to 2")
         self.dut.stores_after_halt.value = count
 
-    def set_back_to_back(self, enabled=True):
+    def set_back_to_back(self, enabled=True, loads=False):
         """Lets both cores keep up to 2 data requests outstanding: stores
         issue back to back and retire at their grant, and a load follows a
-        store without waiting for its response. The mode holds across core
-        resets; set it before start() and leave it for the whole test."""
+        store without waiting for its response. With loads, a load also
+        retires at its grant and writes its register at the response, so a
+        load or store that uses none of the registers of the outstanding
+        loads issues behind them. The mode holds across core resets; set it
+        before start() and leave it for the whole test."""
         for core in (0, 1):
-            self.dut.g_core[core].u_core.back_to_back.value = int(enabled)
+            model = self.dut.g_core[core].u_core
+            model.back_to_back.value = int(enabled)
+            model.loads_behind_loads.value = int(enabled and loads)
 
     def data_waits(self, core=0):
         """Ungranted data requests of a core since the start of the

@@ -120,6 +120,19 @@ module tb_ls_core #(
   logic [1:0] pending_q;
   logic [1:0] pending_load_q;
 
+  // with loads_behind_loads as well, loads also retire at their grant and
+  // write their register at the response, so a load or store may follow an
+  // outstanding load that it does not depend on
+  typedef struct packed {
+    logic [2:0] funct;
+    logic [4:0] rd;
+    logic [1:0] offset;
+  } load_slot_t;
+
+  logic loads_behind_loads;
+  load_slot_t [1:0] load_slot_q;
+
+  initial loads_behind_loads = 1'b0;
   initial back_to_back = 1'b0;
 
   function automatic logic [31:0] alu(input logic [2:0] funct, input logic alt, input logic [31:0] a,
@@ -198,6 +211,8 @@ module tb_ls_core #(
     logic [1:0] pending;
     logic [1:0] pending_load;
     logic [1:0] stores_after;
+    load_slot_t [1:0] load_slot;
+    logic load_hazard;
 
     if (!rst_ni) begin
       arch_q <= '0;
@@ -227,6 +242,7 @@ module tb_ls_core #(
       stores_after_q <= '0;
       pending_q <= '0;
       pending_load_q <= '0;
+      load_slot_q <= '0;
     end else begin
       arch = arch_q;
       queue = queue_q;
@@ -273,9 +289,13 @@ module tb_ls_core #(
       pending = pending_q;
       pending_load = pending_load_q;
       stores_after = stores_after_q;
+      load_slot = load_slot_q;
       if (back_to_back && state_q == CORE_RUN) begin
         if (data_rvalid_i && pending != 0) begin
-          if (pending_load[0]) begin
+          if (pending_load[0] && loads_behind_loads) begin
+            if (data_err_i) arch[DataErrorWord] = arch[DataErrorWord] + 1;
+            else arch[load_slot[0].rd] = load_value(load_slot[0].funct, load_slot[0].offset, data_rdata_i);
+          end else if (pending_load[0]) begin
             if (data_err_i) arch[DataErrorWord] = arch[DataErrorWord] + 1;
             else arch[load_rd_q] = load_value(load_funct_q, load_offset_q, data_rdata_i);
             arch[PcWord] = arch[PcWord] + 4;
@@ -287,20 +307,22 @@ module tb_ls_core #(
             arch[DataErrorWord] = arch[DataErrorWord] + 1;
           end
           pending_load = {1'b0, pending_load[1]};
+          load_slot = {load_slot_t'('0), load_slot[1]};
           pending = pending - 1;
         end
 
         if (dreq_q && data_gnt_i) begin
           pending_load[pending[0]] = !dwe_q;
+          load_slot[pending[0]] = '{funct: load_funct_q, rd: load_rd_q, offset: load_offset_q};
           pending = pending + 1;
           dreq_q <= 1'b0;
-          if (dwe_q) begin
+          if (dwe_q || loads_behind_loads) begin
             arch[PcWord] = arch[PcWord] + 4;
             queue[0] = queue[1];
             queue[1] = '0;
             count = count - 1;
             data_retired = 1'b1;
-            if (hold) stores_after = stores_after + 1;
+            if (hold && dwe_q) stores_after = stores_after + 1;
           end
         end else if (dreq_q && hold) begin
           dreq_q <= 1'b0;
@@ -308,10 +330,11 @@ module tb_ls_core #(
         end else if (dreq_q) begin
           data_busy = 1'b1;
         end
-        if (pending_load != 0) data_busy = 1'b1;
+        if (pending_load != 0 && !loads_behind_loads) data_busy = 1'b1;
 
         pending_q <= pending;
         pending_load_q <= pending_load;
+        load_slot_q <= load_slot;
         stores_after_q <= stores_after;
       end
       pc = arch[PcWord];
@@ -325,6 +348,19 @@ module tb_ls_core #(
       imm_b = {{19{instr[31]}}, instr[31], instr[7], instr[30:25], instr[11:8], 1'b0};
       imm_j = {{11{instr[31]}}, instr[31], instr[19:12], instr[20], instr[30:21], 1'b0};
       csr_word = 6'(CsrFirst) + 6'(instr[22:20]);
+
+      // only a memory access that uses no register of an outstanding load
+      // may pass it, because the load writes its register at the response
+      load_hazard = 1'b0;
+      if (back_to_back && loads_behind_loads && pending_load != 0) begin
+        if (!is_memory(instr[6:0])) load_hazard = 1'b1;
+        for (int k = 0; k < 2; k++) begin
+          if (pending_load[k] && load_slot[k].rd != 0 && (load_slot[k].rd == instr[19:15]
+              || load_slot[k].rd == (is_store(instr) ? instr[24:20] : instr[11:7]))) begin
+            load_hazard = 1'b1;
+          end
+        end
+      end
 
       case (state_q)
         CORE_BOOT: begin
@@ -340,7 +376,7 @@ module tb_ls_core #(
           if (count != 0 && queue[0].filled && queue[0].addr != pc) begin
             redirect = 1'b1;
             target = pc;
-          end else if (count != 0 && queue[0].filled && (!back_to_back || (!data_busy
+          end else if (count != 0 && queue[0].filled && (!back_to_back || (!data_busy && !load_hazard
                        && (!data_retired || is_memory(instr[6:0])) && (!is_memory(instr[6:0]) || pending < 2)))
                        && (!hold || (is_store(instr) && !queue[0].err
                        && (back_to_back ? stores_after : stores_after_q) < stores_after_halt_i))) begin
