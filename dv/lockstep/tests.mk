@@ -20,7 +20,7 @@ LS_TB_SIM_ARGS = $(LS_SIM_RANDOM_INIT_ARGS) $(LS_TB_PARAMS)
 
 # a module test_ls_NAME.py runs as test-ls-NAME
 LS_TEST_MODULES := smoke memory device rollback checkpoint ports campaign host enable reset random timing faults \
-  full pipeline
+  full pipeline meets
 LS_TEST_TARGETS := $(foreach module,$(LS_TEST_MODULES),test-ls-$(module))
 
 # the stagger module at every Stagger, whatever LS_STAGGER the run was given
