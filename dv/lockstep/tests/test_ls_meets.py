@@ -3,24 +3,9 @@ import cocotb
 from ls_bench import FAULT_ALERT, LockstepBench
 from ls_iss import run_program
 from ls_model import ALERT_A, EVENT_CHECKPOINT, EVENT_ROLLBACK, BlockCheck
-from ls_programs import DATA_BASE, Assembler, program_from
+from test_ls_checkpoint import program_with
 
-BASE = 5
-COUNTER = 7
 PERIOD = 300
-
-
-def loop_program(iterations):
-    asm = Assembler()
-    asm.li(BASE, DATA_BASE)
-    asm.li(COUNTER, iterations)
-    asm.label("loop")
-    asm.op_imm("addi", 20, 20, 3)
-    asm.op("xor", 21, 21, 20)
-    asm.op_imm("addi", COUNTER, COUNTER, -1)
-    asm.branch("bne", COUNTER, 0, "loop")
-    asm.stop()
-    return program_from(asm)
 
 
 def next_edge(check, kind, after):
@@ -36,7 +21,7 @@ async def interval_exact(dut):
     request rises in the clock after the ask, the first of CKPT_HALT."""
     bench = LockstepBench(dut)
     check = BlockCheck(bench, dut._log)
-    program = loop_program(900)
+    program = program_with(lambda asm: None, iterations=900)
     expected = run_program(program)
     await check.start(program, interval=PERIOD)
     check.watch_log()
