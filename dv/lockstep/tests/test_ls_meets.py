@@ -4,10 +4,11 @@ from cocotb.triggers import Timer, ValueChange
 
 from ls_bench import FAULT_ALERT, PERIOD_NS, LockstepBench
 from ls_iss import run_program
-from ls_model import (ALERT_A, CHECKPOINTS, COMMAND, COMMAND_CHECKPOINT, COMMAND_CLEAR, EVENT_CHECKPOINT,
+from ls_model import (ALERT_A, CHECKPOINTS, COMMAND, CONTROL, DISABLED, STATUS, COMMAND_CHECKPOINT, COMMAND_CLEAR, EVENT_CHECKPOINT,
                       EVENT_ROLLBACK, EVENT_SELFTEST, IRQ_CHECKPOINT, IRQ_STATUS, SELFTEST, SELFTEST_GO, BlockCheck,
                       counter_offset)
 from test_ls_checkpoint import program_with
+from test_ls_enable import wait_phase
 
 PERIOD = 300
 # clocks from a write's own clock to the entry of the self-test it starts.
@@ -286,3 +287,46 @@ async def request_meets_start(dut):
     check.watch_log()
     await check.finish_program()
     await check.conclude(expected, covers=["meet.request_taken"])
+
+
+@cocotb.test()
+async def selftest_write_while_busy(dut):
+    """A self-test started while ENABLE is being cleared waits, because the
+    comparison is off until the stop ends. The system instruction port
+    grants nothing, so the stop waits on its presented fetch. A second
+    SELFTEST write with go set then finds the self-test busy and is
+    ignored: the register keeps the first bit index, and the self-test
+    that ends after the stop injects that bit and passes."""
+    bench = LockstepBench(dut)
+    check = BlockCheck(bench, dut._log)
+    program = program_with(lambda asm: None, iterations=900)
+    await check.start(program)
+    await bench.wait_clocks(200)
+    bench.set_backpressure("instr", grant_percent=0)
+    await bench.wait_clocks(20)
+    await check.write(CONTROL, 0)
+
+    phase = await bench.phase()
+    first = SELFTEST_GO | SELFTEST_BIT
+    await check.write(SELFTEST, first)
+    busy = (await bench.read(STATUS)) >> 7 & 1
+    await check.write(SELFTEST, SELFTEST_GO | SELFTEST_BIT + 2)
+    stored = await bench.read(SELFTEST)
+    still = await bench.phase()
+    check.note(f"phases {phase} and {still} around the writes, busy {busy}, SELFTEST reads {stored:#x}")
+    check.fail_unless(phase == still == "STOPPING", f"phases {phase} and {still}, expected STOPPING throughout")
+    check.fail_unless(busy == 1, "self-test not busy while the stop waits")
+    check.fail_unless(stored == first, f"SELFTEST reads {stored:#x} after the second write, expected {first:#x}")
+
+    bench.set_backpressure("instr")
+    await wait_phase(bench, ("DISABLED",))
+    check.model.stopped()
+    await bench.wait_clocks(8)
+    ends = [entry for entry in await check.read_log() if entry.kind == EVENT_SELFTEST]
+    check.note(f"self-test entries {[str(entry) for entry in ends]}")
+    check.fail_unless(len(ends) == 1 and ends[0].passed and ends[0].value == SELFTEST_BIT,
+                      f"self-test entries {[str(entry) for entry in ends]}, expected one passed with bit "
+                      f"{SELFTEST_BIT}")
+    if phase == "STOPPING" and busy:
+        check.model.cover("meet.selftest_busy")
+    await check.conclude(phase=DISABLED, covers=["meet.selftest_busy"])
