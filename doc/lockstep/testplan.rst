@@ -165,6 +165,21 @@ Normal operation
        answered, is forwarded from the buffer
      - ``test_ls_full.loads_behind_stores``
      - ``load.behind_store``
+   * - two loads to two words that each hold three buffered entries of
+       every store form, granted back to back against a data port with
+       grants in 50 % of clocks and latencies of 4 to ``L``, so that both
+       wait for their responses with stores buffered for each
+     - ``test_ls_pipeline.load_pairs_forwarded``
+     - ``load.pair_outstanding``
+   * - a store granted while a load is outstanding, to the loaded word and
+       to another, with the load seeing the memory before the store and a
+       later load seeing the store
+     - ``test_ls_pipeline.store_behind_load``
+     - ``store.behind_load``
+   * - seeded runs of loads and stores of every form over four words, with
+       grants in 40 % of clocks and latencies of 2 to ``L``
+     - ``test_ls_pipeline.interleaved``
+     - ``load.pair_outstanding``, ``store.behind_load``
    * - code written by the cores is fetched after the checkpoint that
        drains it, and a fetch of a word with a buffered store gets the old
        word
@@ -233,6 +248,11 @@ Checkpoints
        release
      - ``test_ls_checkpoint.interval_after_rollback``
      - ``checkpoint.interval``
+   * - the halt request of an interval checkpoint rises exactly
+       ``CKPT_INTERVAL + 1`` clocks after a commit's halt release, after a
+       rollback's halt release and after core A leaves reset at ``ENABLE``
+     - ``test_ls_meets.interval_exact``
+     - ``checkpoint.interval_exact``
    * - ``CKPT_INTERVAL`` written with 1 is stored as 256 and a random
        program still runs to its end
      - ``test_ls_checkpoint.short_interval``
@@ -259,7 +279,11 @@ unless the bench selects its back-to-back mode, in which the core keeps up
 to 2 data requests outstanding. Stores then retire at their grant and can
 issue in consecutive clocks, and a load follows a store without waiting for
 its response. The tests of ``test_ls_full`` run in this mode and check the
-waits and withdrawals that the core model counts. A core that meets the
+waits and withdrawals that the core model counts. The mode can also let
+loads retire at their grant and write their register at the response
+(``set_back_to_back(loads=True)``). A load or store that uses no register
+of an outstanding load is then issued behind it, which is how the tests of
+``test_ls_pipeline`` keep two loads outstanding. A core that meets the
 contract still fills at most 30 entries, because in the runs made the halt
 request rose 2 clocks after the grant of the 27th store, which leaves one
 store before it and the 2 allowed after it. A store therefore never finds
@@ -450,6 +474,46 @@ during ``rst_ni``. ``test_ls_enable`` clears and sets ``ENABLE`` in every
 phase of a checkpoint and of a rollback, with a slow fetch outstanding, and
 recovers from the fatal state. Both use the reference model through
 ``BlockCheck``.
+
+The tests of ``test_ls_meets`` place host writes on a chosen clock. A
+program with no data access makes every interval commit come a fixed
+number of clocks after core A halts, and the clock in which a write acts is
+taken from the entry of a self-test, which is taken to come 4 clocks after
+the write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 30 25
+
+   * - Feature or corner case
+     - Test
+     - Cover point
+   * - a counter clear in every clock from 3 before to 3 after a commit:
+       ``CHECKPOINTS`` reads 1 for a clear before the commit and 0 from the
+       commit clock on
+     - ``test_ls_meets.counter_clear_meets_commit``
+     - ``meet.clear_commit``
+   * - an ``IRQ_STATUS`` clear of the checkpoint bit in every clock from 3
+       before to 3 after a commit: the bit stays set up to the commit clock,
+       where the new cause wins, and is clear after it
+     - ``test_ls_meets.irq_clear_meets_commit``
+     - ``meet.irq_clear_commit``
+   * - a report-mode self-test ending in every clock from 2 before to 2
+       after a commit: both entries logged with their own times, the
+       self-test passed
+     - ``test_ls_meets.selftest_meets_commit``
+     - ``meet.selftest_commit``
+   * - a host request pending through an interval checkpoint, and a second
+       one in every clock from 2 before to 6 after the commit: merged
+       before the first ``CKPT_HALT`` clock of the pending request's
+       checkpoint, a checkpoint of its own from that clock on
+     - ``test_ls_meets.request_meets_start``
+     - ``meet.request_taken``
+   * - a ``SELFTEST`` write with ``go`` set while a self-test waits out a
+       ``STOPPING`` phase held by an ungranted system fetch is ignored, and
+       the first self-test passes on its own bit
+     - ``test_ls_meets.selftest_write_while_busy``
+     - ``meet.selftest_busy``
 
 Coverage
 --------
