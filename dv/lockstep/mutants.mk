@@ -3,7 +3,7 @@
 # a unit's rows join mutants-ci once its top-level tests pass; a row that no
 # test kills and no proof settles stays out, listed in the README's known issues
 LS_MUTANT_CI_UNITS := host data ckpt slots compare store
-LS_MUTANT_OPEN := 12 13
+LS_MUTANT_OPEN :=
 LS_MUTANT_CI_IDS := $(filter-out $(LS_MUTANT_OPEN),$(shell seq 1 30))
 
 .PHONY: mutants-lockstep mutants-lockstep-ci
