@@ -403,7 +403,9 @@ inverts nothing, so that self-test fails. ``SELFTEST_STATUS`` gives the
 group and lowest bit of what was seen, the injected bit included, and 0
 when nothing was seen. The self-test is busy from the clock after the write
 to the clock in which it ends, and a write of ``SELFTEST`` with ``go`` set
-while it is busy is ignored.
+while it is busy is ignored. With the comparison enabled throughout, the
+self-test ends, and its ``SELFTEST`` entry has the time of, the fourth clock
+after the clock in which the AXI write is taken.
 
 Registers
 ---------
@@ -637,6 +639,7 @@ a second fault during a rollback         ignored until core A's reset; a mismatc
 ``ENABLE`` set with a port busy          SLVERR, no change
 a self-test and a real mismatch          handled as a real mismatch
 the counter clear and a counted event    the counter reads 0
+an ``IRQ_STATUS`` clear and its cause    the cause wins and the bit stays set
 ``LOG_RD_INDEX`` write and an append     the append uses the old index for its full check
 ======================================== ======================================================
 

@@ -461,7 +461,7 @@ unless a row says otherwise.
 | random programs with many faults each, against the fault-free run | same memory and state, or the fatal state for a stated reason; every device access as in the fault-free run but for marked repeats | 600 runs, 150 seeds at each `Stagger` from 1 to 4: 8,253 faults injected, 7,031 rollbacks, 224 ends in the fatal state (201 for the rollback limit, 23 for an uncorrectable slot word), 0 failed runs; 16 seeds at `Stagger` 2 in CI | `make lockstep-campaign`, `make test-ls-campaign` |
 | protocol models: ordering, device accesses exactly once, no device load before its verdict or ahead of a store, forwarding | no error, no deadlock | 61,398 and 3,869 states, no error; each of the nine rejected rules gives its counterexample | `make model` |
 | formal properties | proved | 18 properties proved by k-induction (depth 4 to 20) on the replay and comparator (at `Stagger` 1, 2 and 4), the store buffer and data path, and the checkpoint controller; the forwarding rule bounded to 8 clocks; SVA twins pass under random traffic | `make formal-ls` (in `make ci`) |
-| mutants, 30 rows | every one killed, at most two waived | TBD_MUTANTS | `make mutants-lockstep` |
+| mutants, 30 rows | every one killed, at most two waived | 30 killed, each by the one test case its row names; all 30 in CI, 30 seconds on 6 jobs | `make mutants-lockstep` |
 | line and branch coverage of `rtl/lockstep` | 90 % | 99.4 % of 536 points after 21 listed exclusions (`rtl/common` 96.7 % of 30, reported apart); 98 of 98 test-plan cover points; 41 of 56 RTL cover properties | `make coverage-lockstep` |
 | synthesis, IHP SG13G2 slow corner, 100 MHz, built for nine tenths of the period | no negative slack | 55,179 cells (9,618 flops), area 897,429 µm², met with 1.03 ns by the synthesis estimate; latest path `core_data_addr_i[7]` to `core_data_gnt_o[0]` | `make synth-lockstep` |
 | layout, IHP SG13G2, whole block, 100 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 73,642 cells (fill excluded), 1,108,339 µm² in a 1,685,295 µm² core (65.8 %), die 1340 × 1340 µm; worst setup slack +1.117 ns slow, +2.650 ns fast (both `core_data_addr_i[22]` to `core_data_gnt_o[0]`); worst hold slack +0.338 ns slow, +0.166 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-lockstep` |
