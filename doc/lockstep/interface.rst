@@ -37,56 +37,56 @@ Ports
 
 Index 0 of every per-core port is core A and index 1 is core B.
 
-================================ ===== ==================================================
-Port                             Dir   Description
-================================ ===== ==================================================
-``clk_i``                        in    clock, 100 MHz
-``rst_ni``                       in    asynchronous reset, active low
-``core_rst_no[1:0]``             out   core reset, active low, registered
-``core_halt_req_o[1:0]``         out   halt request
-``core_halted_i[1:0]``           in    core is halted at an instruction boundary
-``core_alert_i[1:0]``            in    core's own error detection, may be tied low
-``core_irq_o[1:0]``              out   interrupt to the core
-``core_state_addr_o[1:0][5:0]``  out   state port word address
-``core_state_we_o[1:0]``         out   state port write
-``core_state_wdata_o[1:0][31:0]`` out  state port write data
-``core_state_rdata_i[1:0][31:0]`` in   state port read data, one clock after the address
-``core_instr_req_i[1:0]``        in    fetch request
-``core_instr_addr_i[1:0][31:0]`` in    fetch byte address
-``core_instr_gnt_o[1:0]``        out   fetch grant
-``core_instr_rvalid_o[1:0]``     out   fetch response
-``core_instr_rdata_o[1:0][31:0]`` out  fetched word
-``core_instr_err_o[1:0]``        out   fetch error, with ``rvalid``
-``core_data_req_i[1:0]``         in    data request
-``core_data_we_i[1:0]``          in    store
-``core_data_be_i[1:0][3:0]``     in    byte enables
-``core_data_addr_i[1:0][31:0]``  in    byte address, word aligned bits ignored
-``core_data_wdata_i[1:0][31:0]`` in    store data
-``core_data_gnt_o[1:0]``         out   data grant
-``core_data_rvalid_o[1:0]``      out   data response
-``core_data_rdata_o[1:0][31:0]`` out   load data
-``core_data_err_o[1:0]``         out   data error, with ``rvalid``
-``sys_instr_req_o``              out   system fetch request, registered
-``sys_instr_addr_o[31:0]``       out   registered
-``sys_instr_gnt_i``              in    system fetch grant
-``sys_instr_rvalid_i``           in    system fetch response
-``sys_instr_rdata_i[31:0]``      in
-``sys_instr_err_i``              in
-``sys_data_req_o``               out   system data request, registered
-``sys_data_we_o``                out   registered
-``sys_data_be_o[3:0]``           out   registered
-``sys_data_addr_o[31:0]``        out   registered, bits 1:0 are 0
-``sys_data_wdata_o[31:0]``       out   registered
-``sys_data_gnt_i``               in
-``sys_data_rvalid_i``            in
-``sys_data_rdata_i[31:0]``       in
-``sys_data_err_i``               in
-``irq_i``                        in    interrupt, level, synchronous to ``clk_i``
-``s_axi_*``                      \-    AXI4-Lite slave, as on the bus controller
-``time_i[63:0]``                 in    time, tags log entries
-``irq_o``                        out   interrupt, registered level
-``fatal_o``                      out   fatal state, registered level
-================================ ===== ==================================================
+================================= === =================================================
+Port                              Dir Description
+================================= === =================================================
+``clk_i``                         in  clock, 100 MHz
+``rst_ni``                        in  asynchronous reset, active low
+``core_rst_no[1:0]``              out core reset, active low, registered
+``core_halt_req_o[1:0]``          out halt request
+``core_halted_i[1:0]``            in  core is halted at an instruction boundary
+``core_alert_i[1:0]``             in  core's own error detection, may be tied low
+``core_irq_o[1:0]``               out interrupt to the core
+``core_state_addr_o[1:0][5:0]``   out state port word address
+``core_state_we_o[1:0]``          out state port write
+``core_state_wdata_o[1:0][31:0]`` out state port write data
+``core_state_rdata_i[1:0][31:0]`` in  state port read data, one clock after the address
+``core_instr_req_i[1:0]``         in  fetch request
+``core_instr_addr_i[1:0][31:0]``  in  fetch byte address
+``core_instr_gnt_o[1:0]``         out fetch grant
+``core_instr_rvalid_o[1:0]``      out fetch response
+``core_instr_rdata_o[1:0][31:0]`` out fetched word
+``core_instr_err_o[1:0]``         out fetch error, with ``rvalid``
+``core_data_req_i[1:0]``          in  data request
+``core_data_we_i[1:0]``           in  store
+``core_data_be_i[1:0][3:0]``      in  byte enables
+``core_data_addr_i[1:0][31:0]``   in  byte address, word aligned bits ignored
+``core_data_wdata_i[1:0][31:0]``  in  store data
+``core_data_gnt_o[1:0]``          out data grant
+``core_data_rvalid_o[1:0]``       out data response
+``core_data_rdata_o[1:0][31:0]``  out load data
+``core_data_err_o[1:0]``          out data error, with ``rvalid``
+``sys_instr_req_o``               out system fetch request, registered
+``sys_instr_addr_o[31:0]``        out registered
+``sys_instr_gnt_i``               in  system fetch grant
+``sys_instr_rvalid_i``            in  system fetch response
+``sys_instr_rdata_i[31:0]``       in
+``sys_instr_err_i``               in
+``sys_data_req_o``                out system data request, registered
+``sys_data_we_o``                 out registered
+``sys_data_be_o[3:0]``            out registered
+``sys_data_addr_o[31:0]``         out registered, bits 1:0 are 0
+``sys_data_wdata_o[31:0]``        out registered
+``sys_data_gnt_i``                in
+``sys_data_rvalid_i``             in
+``sys_data_rdata_i[31:0]``        in
+``sys_data_err_i``                in
+``irq_i``                         in  interrupt, level, synchronous to ``clk_i``
+``s_axi_*``                       \-  AXI4-Lite slave, as on the bus controller
+``time_i[63:0]``                  in  time, tags log entries
+``irq_o``                         out interrupt, registered level
+``fatal_o``                       out fatal state, registered level
+================================= === =================================================
 
 Request ports
 ~~~~~~~~~~~~~
@@ -152,15 +152,15 @@ Compared outputs
 The comparator sees 137 bits of each core, in four groups. Bit indices are
 those of the self-test and of ``LAST_MISMATCH``.
 
-======= ========= =======================================================
-Group   Bits      Outputs, lowest bit first
-======= ========= =======================================================
-0 fetch 0 to 32   ``instr_addr[31:0]``, ``instr_req``
-1 data  33 to 102 ``data_addr[31:0]``, ``data_wdata[31:0]``,
-                  ``data_be[3:0]``, ``data_we``, ``data_req``
-2 state 103 to 134 ``state_rdata[31:0]``
-3 control 135, 136 ``halted``, ``alert``
-======= ========= =======================================================
+========= ========== ===========================================
+Group     Bits       Outputs, lowest bit first
+========= ========== ===========================================
+0 fetch   0 to 32    ``instr_addr[31:0]``, ``instr_req``
+1 data    33 to 102  ``data_addr[31:0]``, ``data_wdata[31:0]``,
+                     ``data_be[3:0]``, ``data_we``, ``data_req``
+2 state   103 to 134 ``state_rdata[31:0]``
+3 control 135, 136   ``halted``, ``alert``
+========= ========== ===========================================
 
 Every bit is compared in every clock in which the comparison is enabled,
 whatever the valid bits show. The comparison is enabled in every phase

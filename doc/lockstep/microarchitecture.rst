@@ -93,24 +93,24 @@ injected clock, the injected bit included, and are 0 when it saw none.
 ``selftest_go_i`` while it is high is ignored. ``checked_o`` is low in the
 clock that reports on an injection.
 
-====================== ===== ================ ==================================
-Port                   Dir   Type             Meaning
-====================== ===== ================ ==================================
-``a_out_i``            in    ``core_out_t``   core A's outputs
-``b_out_i``            in    ``core_out_t``   core B's outputs
-``enable_i``           in    logic            comparison enable, core A timeline
-``selftest_go_i``      in    logic            one-clock start
-``selftest_bit_i``     in    8 bits           bit to invert
-``selftest_real_i``    in    logic            mismatch mode
-``selftest_busy_o``    out   logic
-``selftest_done_o``    out   logic            one clock, with the result
-``selftest_passed_o``  out   logic
-``selftest_reported_o`` out  logic            a difference was seen
-``selftest_group_o``   out   ``group_e``      group of the difference seen
-``selftest_seen_o``    out   8 bits           lowest bit seen
-``mismatch_o``         out   ``mismatch_t``   report, one clock per differing clock
-``checked_o``          out   logic            equal verdict, see above
-====================== ===== ================ ==================================
+======================= === ============== =====================================
+Port                    Dir Type           Meaning
+======================= === ============== =====================================
+``a_out_i``             in  ``core_out_t`` core A's outputs
+``b_out_i``             in  ``core_out_t`` core B's outputs
+``enable_i``            in  logic          comparison enable, core A timeline
+``selftest_go_i``       in  logic          one-clock start
+``selftest_bit_i``      in  8 bits         bit to invert
+``selftest_real_i``     in  logic          mismatch mode
+``selftest_busy_o``     out logic
+``selftest_done_o``     out logic          one clock, with the result
+``selftest_passed_o``   out logic
+``selftest_reported_o`` out logic          a difference was seen
+``selftest_group_o``    out ``group_e``    group of the difference seen
+``selftest_seen_o``     out 8 bits         lowest bit seen
+``mismatch_o``          out ``mismatch_t`` report, one clock per differing clock
+``checked_o``           out logic          equal verdict, see above
+======================= === ============== =====================================
 
 Fetch path
 ----------
@@ -279,33 +279,33 @@ buffer empty gives ``drain_done_o`` in the next clock. ``flush_i`` empties
 the buffer and stops a drain at once, and leaves the forwarding queue to
 the loads still outstanding.
 
-=================== ===== ===================== =========================================
-Port                Dir   Type                  Meaning
-=================== ===== ===================== =========================================
-``push_i``          in    logic                 from the data path
-``push_entry_i``    in    ``store_entry_t``
-``lookup_i``        in    logic
-``lookup_addr_i``   in    ``word_addr_t``
-``forward_pop_i``   in    logic
-``forward_mask_o``  out   4 bits
-``forward_data_o``  out   ``data_t``
-``full_o``          out   logic                 registered
-``empty_o``         out   logic                 registered
-``count_o``         out   6 bits                registered
-``highwater_o``     out   logic                 registered
-``device_o``        out   logic                 a device store is buffered
-``parity_error_o``  out   logic                 registered
-``drain_start_i``   in    logic                 one clock, from the checkpoint controller
-``drain_req_o``     out   logic                 to the data path
-``drain_entry_o``   out   ``store_entry_t``
-``drain_gnt_i``     in    logic
-``drain_rvalid_i``  in    logic
-``drain_err_i``     in    logic
-``drain_done_o``    out   logic                 one clock, buffer now empty
-``drain_error_o``   out   logic                 one clock per errored write
-``drain_error_addr_o`` out ``addr_t``           its byte address
-``flush_i``         in    logic                 empty the buffer
-=================== ===== ===================== =========================================
+====================== === ================= =========================================
+Port                   Dir Type              Meaning
+====================== === ================= =========================================
+``push_i``             in  logic             from the data path
+``push_entry_i``       in  ``store_entry_t``
+``lookup_i``           in  logic
+``lookup_addr_i``      in  ``word_addr_t``
+``forward_pop_i``      in  logic
+``forward_mask_o``     out 4 bits
+``forward_data_o``     out ``data_t``
+``full_o``             out logic             registered
+``empty_o``            out logic             registered
+``count_o``            out 6 bits            registered
+``highwater_o``        out logic             registered
+``device_o``           out logic             a device store is buffered
+``parity_error_o``     out logic             registered
+``drain_start_i``      in  logic             one clock, from the checkpoint controller
+``drain_req_o``        out logic             to the data path
+``drain_entry_o``      out ``store_entry_t``
+``drain_gnt_i``        in  logic
+``drain_rvalid_i``     in  logic
+``drain_err_i``        in  logic
+``drain_done_o``       out logic             one clock, buffer now empty
+``drain_error_o``      out logic             one clock per errored write
+``drain_error_addr_o`` out ``addr_t``        its byte address
+``flush_i``            in  logic             empty the buffer
+====================== === ================= =========================================
 
 Checkpoint controller
 ---------------------
