@@ -535,10 +535,10 @@ in each phase and ``enable.refused``, and ``test_ls_host`` logs
 ================================================ ==================================
 Figure                                           Measured
 ================================================ ==================================
-line and branch coverage, ``rtl/lockstep``       99.4 % of 536 points, 21 excluded
+line and branch coverage, ``rtl/lockstep``       99.8 % of 536 points, 21 excluded
 line and branch coverage, ``rtl/common``         96.7 % of 30 points
-test cover points                                98 of 98 reached
-cover properties, ``rtl/lockstep``               41 of 56 reached
+test cover points                                106 of 106 reached
+cover properties, ``rtl/lockstep``               50 of 56 reached
 cover properties, ``rtl/common``                 0 of 2 reached
 ================================================ ==================================
 
@@ -563,48 +563,21 @@ that no test applies yet. The table gives the stimulus that each needs.
    * - Point
      - Why it is not reached
      - Stimulus needed
-   * - ``ep_lockstep_compare.sv``, the wait arm of ``SELFTEST_WAIT``
-       (``inject || expire`` false)
-     - every self-test is started while the comparison is enabled, so it
-       injects in its first clock
-     - a ``SELFTEST`` write in ``RB_QUIESCE`` or ``STOPPING``, for
-       example with ``ENABLE`` cleared while a fetch with a latency of
-       ``L`` is outstanding
    * - ``SelftestExpired_C``
      - the comparison is never held off for 256 clocks
      - a ``SELFTEST`` write in ``STOPPING`` with a system port that answers
        more than 256 clocks after its grant (a build with ``LS_LATENCY``
        above 256)
-   * - ``SelftestWriteIgnored_C``
-     - a self-test ends within a few clocks, sooner than a second host
-       write arrives
-     - a second ``SELFTEST`` write with ``go`` set while the first waits
-       in ``RB_QUIESCE`` or ``STOPPING``
    * - ``ep_lockstep_host_log.sv``, the saturating arm of the overflow count,
        and ``OverflowSaturated_C``
      - the count saturates at 65,535 dropped entries
      - 65,535 block events with the log full and never read, for example
        device stores that each start a checkpoint (several million clocks)
-   * - ``BothWritten_C``, ``SelftestMeetsEvent_C``
-     - no self-test has ended in the clock of another block event
-     - a ``SELFTEST`` write swept clock by clock so that the self-test ends
-       in the clock of a checkpoint commit
    * - ``OneOfTwoDropped_C``
-     - as above, and the log never had exactly one free entry then
-     - the same sweep with 15 entries unread
-   * - ``ep_lockstep_store.sv``, the second forwarding slot, and
-       ``ForwardTwoQueued_C``
-     - the core model keeps at most one load outstanding, so one lookup at
-       most waits for its response
-     - two normal loads granted in consecutive clocks, the second before
-       the first is answered, which needs a core model that issues a load
-       behind a load
-   * - ``BackToBackLoads_C``
-     - as above
-     - as above
-   * - ``StoreBehindLoad_C``
-     - the core model issues nothing behind a load until its response
-     - a store granted while a load is outstanding
+     - no self-test has ended in the clock of another block event with
+       exactly one free log entry
+     - a ``SELFTEST`` write swept clock by clock so that the self-test ends
+       in the clock of a checkpoint commit, with 15 entries unread
    * - ``RefusedBehindSystem_C``
      - no fetch of a device region was issued as the second of two
        outstanding fetches
@@ -614,18 +587,6 @@ that no test applies yet. The table gives the stimulus that each needs.
      - the system answers no fetch with ``err``
      - an error address on the instruction port at a word that the
        program fetches
-   * - ``CkptRequestMeetsTaken_C``
-     - no host checkpoint request has arrived in the clock in which an
-       earlier request was taken
-     - a second ``COMMAND`` bit 0 write swept clock by clock across the
-       start of the checkpoint of a first
-   * - ``ClearMeetsEvent_C``
-     - no counter clear has met a counted event in one clock
-     - a ``COMMAND`` bit 1 write swept clock by clock across a commit
-   * - ``IrqClearMeetsCause_C``
-     - no interrupt clear has met a new cause of the same bit
-     - an ``IRQ_STATUS`` write swept clock by clock across a commit,
-       clearing the checkpoint bit
    * - ``Full_C``
      - a core that meets the contract fills at most 30 entries (see
        Checkpoints)

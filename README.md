@@ -462,7 +462,7 @@ unless a row says otherwise.
 | protocol models: ordering, device accesses exactly once, no device load before its verdict or ahead of a store, forwarding | no error, no deadlock | 61,398 and 3,869 states, no error; each of the nine rejected rules gives its counterexample | `make model` |
 | formal properties | proved | 18 properties proved by k-induction (depth 4 to 20) on the replay and comparator (at `Stagger` 1, 2 and 4), the store buffer and data path, and the checkpoint controller; the forwarding rule bounded to 8 clocks; SVA twins pass under random traffic | `make formal-ls` (in `make ci`) |
 | mutants, 30 rows | every one killed, at most two waived | 30 killed, each by the one test case its row names; all 30 in CI, 30 seconds on 6 jobs | `make mutants-lockstep` |
-| line and branch coverage of `rtl/lockstep` | 90 % | 99.4 % of 536 points after 21 listed exclusions (`rtl/common` 96.7 % of 30, reported apart); 98 of 98 test-plan cover points; 41 of 56 RTL cover properties | `make coverage-lockstep` |
+| line and branch coverage of `rtl/lockstep` | 90 % | 99.8 % of 536 points after 21 listed exclusions (`rtl/common` 96.7 % of 30, reported apart); 106 of 106 test-plan cover points; 50 of 56 RTL cover properties of `rtl/lockstep` | `make coverage-lockstep` |
 | synthesis, IHP SG13G2 slow corner, 100 MHz, built for nine tenths of the period | no negative slack | 55,179 cells (9,618 flops), area 897,429 µm², met with 1.03 ns by the synthesis estimate; latest path `core_data_addr_i[7]` to `core_data_gnt_o[0]` | `make synth-lockstep` |
 | layout, IHP SG13G2, whole block, 100 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 73,642 cells (fill excluded), 1,108,339 µm² in a 1,685,295 µm² core (65.8 %), die 1340 × 1340 µm; worst setup slack +1.117 ns slow, +2.650 ns fast (both `core_data_addr_i[22]` to `core_data_gnt_o[0]`); worst hold slack +0.338 ns slow, +0.166 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-lockstep` |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 370 outputs compared, 0 differences, for each | `make pnr-lockstep`, `make equiv-synth-lockstep` |
@@ -533,7 +533,7 @@ unless a row says otherwise.
 | The forwarding property is bounded to 8 clocks from reset, and the checkpoint budget proof takes the drain's length as given | k-induction of the forwarding rule did not close within a CI run's time; the full 32-entry case is covered by its SVA twin in simulation and by the top-level tests |
 | The fetch path, the host unit and the top level's reset gating have no formal proof | their rules are covered by the top-level tests and assertions only |
 | CI runs the lockstep test modules at `Stagger` 2, and `test_ls_stagger` at 1 to 4 | the other modules were run at 1, 3 and 4 outside CI, and the campaign covers every `Stagger` in `make lockstep-campaign`; coverage is measured at `Stagger` 2 |
-| 15 of 56 RTL cover properties of `rtl/lockstep` are not reached, among them a self-test that expires after 256 clocks, the log's overflow count saturating at 65,535, and several meetings of two events in one clock | `doc/lockstep/testplan.rst` (Coverage) lists each with its reason and the stimulus it needs |
+| One line and branch point of `rtl/lockstep` (the log's overflow count saturating at 65,535) and 6 of its 56 RTL cover properties are not reached: a self-test that expires after 256 clocks, the saturation, a self-test entry dropped for the last free log place, a refused device fetch behind a system fetch, a fetch answered with an error, and a full store buffer | `doc/lockstep/testplan.rst` (Coverage) lists each with its reason and the stimulus it needs; no legal stimulus fills the buffer |
 | The 0.2 ns hold margin costs 10,477 hold buffers (most of the growth from 55,179 to 73,642 cells) and is not reached at the fast corner (+0.166 ns) | hold is met at both corners |
 | The latest path at both corners runs from `core_data_addr_i` to `core_data_gnt_o[0]` through the region decode in one clock | the store grant is given in the clock the store is presented, as the specification requires; it meets timing but uses both port budgets |
 | The layout's GDS has not been checked with the kit's DRC and LVS decks; the gate-level runs are zero-delay and at the default `Stagger` and `StateWords` | only the router's DRC was run; timing is signed off by the layout's static timing |
