@@ -488,6 +488,198 @@ as its build is done and runs the scheduler module in the same two parts. The
 simulator counts no coverage, so the coverage run cannot reuse the
 regression's simulations, and it is not part of ``make ci``.
 
+Testbench speed
+---------------
+
+A test costs the clocks it simulates times the cost of one clock, and
+Python's work at the events it waits for, which the event rule keeps small.
+The cost of a clock is set by the simulator and the testbench top.
+
+On the team's simulator a clock costs about ten times as much under cocotb
+as in a plain SystemVerilog run of the same top, however little Python does.
+The cause is the Python interpreter in the simulator's process. A plug-in
+that only starts the interpreter, and registers no callback, costs as much as
+cocotb. cocotb's library without the interpreter, the callbacks it
+registers, the simulator's options for threads, checks and assertions, the
+random two-state start and a chip time held still change nothing measurable
+(``tools/README.rst`` lists the runs). The cost follows the size of the
+design rather than its activity, so an idle clock of ``tb_ep_bc4`` costs
+three to five times one of ``tb_ep_bc``, and no change of the testbench
+lowers it.
+
+Under Verilator three changes lower the cost of a clock. The testbench top
+makes its own clock with timing support, so cocotb no longer toggles it. The
+model is compiled at ``-O2`` with link-time optimization. Verilator 5.052
+calls its assertion-control query twice before each concurrent assertion it
+evaluates, whether or not the design uses ``$assertoff``. At ``-Os`` these
+calls took 31 % of an idle clock of ``tb_ep_bc``, and 13 % after link-time
+optimization, which inlines most of them. No option removes the calls. The
+testbench's own switch costs nothing after reset: ``tb_ep_assert_enable``
+turns the assertions off at time zero and on at the third rising edge with
+``rst_n`` low, from one initial block.
+
+The table gives the processor time of an idle clock, with Python waiting on
+one timer for 100,000 clocks, as the least of three to six runs on a shared
+machine. Before is the testbench as it was: the bus controller's tops took
+their clock from cocotb under Verilator, the reset count was checked on every
+clock and the model was compiled at ``-Os``.
+
+.. list-table:: Processor time of an idle clock, in µs
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Testbench top
+     - Simulator, before
+     - Simulator, after
+     - Verilator, before
+     - Verilator, after
+   * - ``tb_ep_bc``
+     - 20.2
+     - 12.2
+     - 40.3
+     - 28.3
+   * - ``tb_ep_bc4``
+     - 60.1
+     - 63.9
+     - 285.6
+     - 92.9
+   * - ``tb_ep_rt``
+     - 9.3
+     - 11.9
+     - 27.5
+     - 13.0
+   * - ``tb_dec``
+     - 2.0
+     - 1.9
+     - not built
+     - not built
+
+On the simulator the tops do the same work in an idle clock before and
+after, and the differences in the table are the spread of the shared
+machine, whose runs of one top differed by up to 50 %. The scheduler and
+corner tests run on ``tb_ep_bc``. ``tb_dec`` is run on the simulator only.
+
+In whole tests, which include Python's work, one run of each on a shared
+machine gave the following processor time a simulated clock. After is the
+``make ci`` run of the README on the simulator, and the coverage run of the
+same testbench tops under Verilator.
+
+.. list-table:: Processor time a clock of two whole test modules, in µs
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Module (clocks)
+     - Simulator, before
+     - Simulator, after
+     - Verilator, before
+     - Verilator, after
+   * - ``test_bc_rt`` (0.93 million)
+     - 29.9
+     - 35.2
+     - 56.1
+     - 25.9
+   * - ``test_rt_receive`` (1.53 million)
+     - 26.0
+     - 20.8
+     - 42.5
+     - 26.8
+
+The cases of more than a million clocks are listed below with their run
+time in the ``make ci`` run of the README, where each job had a core of its
+own. A clock of these top-level cases costs 16 to 37 µs of processor
+time, idle or busy, and one of the decoder testbench about 9 µs.
+
+.. list-table:: Cases of more than a million clocks in ``make ci``
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Case
+     - Million clocks
+     - Run time (s)
+   * - ``test_sched.large_minor_period_with_a_start_near_the_frame_end``
+     - 16.84
+     - 446
+   * - ``test_random.random_schedules_with_host_backpressure``
+     - 4.43
+     - 109
+   * - ``test_retry.alternate_bus_retry_starts_at_timeout_plus_gap``
+     - 3.86
+     - 110
+   * - ``test_rt_legality.table_sample_and_every_mode_code``
+     - 2.37
+     - 50
+   * - ``test_aperiodic.flush_swept_across_a_hold_that_returns_the_head``
+     - 2.19
+     - 50
+   * - ``test_aperiodic.every_transfer_type_fitted_exactly_before_a_fixed_start``
+     - 2.01
+     - 53
+   * - ``test_closure.health_counts_saturate``
+     - 1.98
+     - 74
+   * - ``test_rt_random.random_traffic``, seeds 11, 23 and 37
+     - 1.71 to 1.93
+     - 42 to 54
+   * - ``test_rt_modes.swap_swept_across_a_transmit_command``
+     - 1.92
+     - 40
+   * - ``test_rt_jitter.jitter_receive``
+     - 1.73
+     - 44
+   * - ``test_rt_timing.response_time_sweep``
+     - 1.70
+     - 33
+   * - ``test_rt_buffers.lock_swept_across_a_commit``
+     - 1.69
+     - 41
+   * - ``test_aperiodic.flush_swept_across_the_offer_of_the_next_head``
+     - 1.61
+     - 47
+   * - ``test_sched.scheduled_starts_on_time_over_random_schedules``
+     - 1.56
+     - 45
+   * - ``test_rt_modes.unlock_swept_across_a_commit``
+     - 1.44
+     - 30
+   * - ``test_rt_closure.enable_cleared_around_the_hand_over``
+     - 1.43
+     - 23
+   * - ``test_closure.enable_clear_swept_across_the_offer_of_the_next_frame``
+     - 1.27
+     - 40
+   * - ``test_transfers.faulty_rt_replies_on_both_buses``
+     - 1.25
+     - 28
+   * - ``test_retry.retry_after_silence_starts_at_gap_release_for_short_timeouts``
+     - 1.20
+     - 39
+   * - ``test_jitter.replies_off_the_nominal_bit_rate``
+     - 1.20
+     - 31
+   * - ``test_rt_rings.host_never_reads_a_torn_buffer``
+     - 1.17
+     - 22
+   * - ``test_rt_supersede.supersede_abort_clocks``
+     - 1.06
+     - 19
+   * - ``test_example.example_schedule_of_the_design_review``
+     - 1.04
+     - 21
+   * - ``test_rt_rtrt.rtrt_receive_good``
+     - 1.00
+     - 19
+   * - the 28 jitter patterns of ``test_dec_jitter``, 800 words each
+     - 1.03 each
+     - 248 in all
+
+``test_sched.large_minor_period_with_a_start_near_the_frame_end`` spends
+almost all of its 16.8 million clocks idle, waiting for an entry 30,000
+clocks before the end of a minor frame of 2^24 - 1 clocks. The frame timer
+counts its own clocks (``now_q`` of ``ep_sched_timer``), so a later chip
+time would leave the frame time behind, and the case is run as it was. Python
+wakes in its idle stretch only for the log reader's drains, so it costs what
+16.8 million clocks of ``tb_ep_bc`` cost.
+
 Coverage
 --------
 

@@ -536,6 +536,12 @@ and fails on any failed or missing seed.
 shares of 512, in ``build/rt_tb/illegal_sweep_<share>``. It is not part of
 CI.
 
+Each module runs once in ``make ci``, on the team's simulator, and the
+coverage run of the next section is made at each release and closure rather
+than in CI. The cost of a simulated clock of ``tb_ep_rt`` on both simulators,
+and its cause, are given in the bus controller's test plan
+(``doc/testplan.rst``, section "Testbench speed").
+
 Coverage
 --------
 

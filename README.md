@@ -352,24 +352,39 @@ and holds a behavioural model otherwise.
 ### CI
 
 The 90 minutes of `make ci` on 2 cores are shared out as follows: the bus
-controller 30, the remote terminal 15, and 45 left for the lockstep
-comparator and the time-triggered Ethernet end system.
+controller and the remote terminal 30 together (60 processor-minutes), the
+lockstep comparator 30 and the time-triggered Ethernet end system 30.
 
 | Figure | Aim | Measured | Make target |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone with an empty `HOME`, 8 cores, beside other simulation work on the machine | about 20 minutes | 30.8 minutes; 213 passed, 0 failed with 3 listed known failures; every step passed but the remote terminal's mutant row 2, which survived its case and has since been waived | `make ci` |
-| the same on 2 cores | 45 minutes for both blocks (bus controller 30, remote terminal 15) | not measured; the run above used 180 processor-minutes (bus controller 133, remote terminal 47), so at least 90 minutes on 2 cores (bus controller 67, remote terminal 23) | `make ci` |
+| the steps of the bus controller and the remote terminal, on a clean clone with an empty `HOME`, 2 cores (`taskset -c 0,1`), beside other simulation work on the machine, at commit 94cda46 (`CI_STEPS` and `CI_TEST_TARGETS` set to the two blocks' steps and tests on the command line) | 30 minutes and 60 processor-minutes | 39.3 minutes and 74.1 processor-minutes (bus controller 52.1, remote terminal 21.9); 215 passed, 0 failed with 3 listed known failures; every step passed | `make ci` |
 
 Processor time of each step in that run, in minutes (`build/ci-times.txt`):
 
 | Step | Bus controller | Remote terminal |
 | --- | --- | --- |
-| lint | 0.1 | 0.1 |
+| lint | 0.1 | 0.0 |
 | elab | 0.0 | 0.0 |
-| test | 40.9 | 14.9 |
-| formal | 8.4 | 0.7 |
-| mutants | 12.1 | 11.5 |
-| coverage, Verilator builds included | 71.8 | 19.7 |
+| test | 34.5 | 12.4 |
+| formal | 6.7 | 0.4 |
+| mutants | 10.8 | 9.1 |
+
+Every test runs once, on the simulator, because that took less processor
+time than running the tests under Verilator with coverage. One run of each,
+on the same testbenches and a shared machine, gave these figures.
+
+| Run | Processor-minutes |
+| --- | --- |
+| every test module of both blocks on the simulator (36 runs) | 49.0 |
+| the 31 runs that `make coverage` holds, on the simulator | 41.2 |
+| the same 31 runs under Verilator with line, branch and cover point coverage | 40.8 |
+| the three Verilator builds of `make coverage` | 11.5 |
+
+Under Verilator, the decoder testbench and the remote terminal's random and
+found modules (7.7 processor-minutes on the simulator) would have to be
+added for every test to run there. Before these changes `make ci` ran the
+top-level tests on both simulators, and a run on 8 cores used 180
+processor-minutes.
 
 ### Bus controller
 
@@ -475,7 +490,7 @@ unless a row says otherwise.
 
 | Issue | Reason |
 | --- | --- |
-| `make ci` is far over its share on 2 cores: 180 processor-minutes for both blocks (at least 90 minutes on 2 cores, against 45), and 30.8 minutes on 8 cores against an aim of about 20 | the time is simulation: the team's simulator runs the bus controller testbench at about 18 µs a clock while cocotb is loaded, against about 2 µs without it, even when Python sleeps; the Verilator coverage build runs at about 51 to 57 µs a clock, a quarter of it in assertion-control queries; the longest single runs are `test_sched.large_minor_period_with_a_start_near_the_frame_end` (16.8 million clocks, about 7 processor-minutes on the simulator and 17 under Verilator), the decoder testbench, `test_aperiodic` and `test_closure`. One job pool, long jobs first, one clock timer per wait and cheaper pin sampling were tried; they change the schedule more than the processor time. Next steps: a Verilator build with the testbench's own clock (`--timing`, about 15 % off the bus controller's coverage in a probe), the model's fast path compiled for speed rather than size, an assertion enable without run-time assertion control, and the reason for the simulator's per-clock cost under cocotb found |
+| `make ci` of the bus controller and the remote terminal is over its share: 74.1 processor-minutes against 60, and 39.3 minutes on 2 cores against 30 (one run, at commit 94cda46) | the time is simulation on the team's simulator, which spends about ten times as long on a clock under cocotb as in a plain run, because the Python interpreter runs in its process; the cost follows the size of the design, not its activity or Python's, so no testbench change lowers it (`doc/testplan.rst`, "Testbench speed"). The tests take 46.9 processor-minutes, of which `test_sched.large_minor_period_with_a_start_near_the_frame_end` takes 7.4 for 16.8 million mostly idle clocks, which cannot be skipped because the frame timer counts its own clocks; the mutant rows take 19.9 and the proofs 7.1. The tests run once, the clock is made in the testbench tops, the assertions are switched once, and no coroutine wakes every clock |
 | The decoder loses words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs: 117 of 10,000 in `random_sign_transitions`, 48 and 65 with the sender 0.1 % fast and slow (all three in `dv/known_failures.txt`), so `make jitter` fails; the jitter sweep's clean level is about 116 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock, and a chain of them needs a decision that waits for several crossings. Of the 117 lost words of `random_sign_transitions`, 95 carry a Manchester flag (with parity or bit-count flags in 42) and 22 are marked not contiguous with right data; none is missing, extra or valid with wrong data, and the offset forms show the same. The Manchester-error rule for a late mid-bit crossing lost 12 more words at the limit (105 before), because at exactly ±120 ns a valid word and a word with no mid-bit crossing give the same sampled crossings |
 | Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
 | The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
