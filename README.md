@@ -359,6 +359,15 @@ lockstep comparator 30 and the time-triggered Ethernet end system 30.
 | --- | --- | --- | --- |
 | the steps of the bus controller and the remote terminal, on a clean clone with an empty `HOME`, 2 cores (`taskset -c 0,1`), beside other simulation work on the machine, at commit 94cda46 (`CI_STEPS` and `CI_TEST_TARGETS` set to the two blocks' steps and tests on the command line) | 30 minutes and 60 processor-minutes | 39.3 minutes and 74.1 processor-minutes (bus controller 52.1, remote terminal 21.9); 215 passed, 0 failed with 3 listed known failures; every step passed | `make ci` |
 
+The lockstep comparator's steps were measured the same way, and `.ci/run`
+was run whole on a clean clone with an empty `HOME` on 6 cores
+(`taskset -c 2-7`, beside the 2-core run above).
+
+| Figure | Aim | Measured | Make target |
+| --- | --- | --- | --- |
+| the steps of the lockstep comparator, clean clone, empty `HOME`, 2 cores (`taskset -c 6,7`), at commit 02c4249 (`CI_STEPS` and `CI_TEST_TARGETS` set to its steps and tests) | 30 minutes | 4.4 minutes and 8.6 processor-minutes (test 3.8, formal 3.1, mutants 1.7); 100 passed, 0 failed | `make ci` |
+| `.ci/run` for every block, clean clone, empty `HOME`, 6 cores, at commit 06ad151 | within CI's two hours | 15.3 minutes and 86.8 processor-minutes (bus controller 53.5, remote terminal 24.0, lockstep comparator 9.2); 324 passed, 0 failed with 3 listed known failures; every step passed | `make ci` |
+
 Processor time of each step in that run, in minutes (`build/ci-times.txt`):
 
 | Step | Bus controller | Remote terminal |
