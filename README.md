@@ -499,7 +499,7 @@ unless a row says otherwise.
 
 | Issue | Reason |
 | --- | --- |
-| `make ci` of the bus controller and the remote terminal is over its share: 74.1 processor-minutes against 60, and 39.3 minutes on 2 cores against 30 (one run, at commit 94cda46) | the time is simulation on the team's simulator, which spends about ten times as long on a clock under cocotb as in a plain run, because the Python interpreter runs in its process; the cost follows the size of the design, not its activity or Python's, so no testbench change lowers it (`doc/testplan.rst`, "Testbench speed"). The tests take 46.9 processor-minutes, of which `test_sched.large_minor_period_with_a_start_near_the_frame_end` takes 7.4 for 16.8 million mostly idle clocks, which cannot be skipped because the frame timer counts its own clocks; the mutant rows take 19.9 and the proofs 7.1. The tests run once, the clock is made in the testbench tops, the assertions are switched once, and no coroutine wakes every clock |
+| `make ci` of the bus controller and the remote terminal is over its share: 74.1 processor-minutes against 60, and 39.3 minutes on 2 cores against 30, the better of two runs (at commit 94cda46; the second, at 2f7fc52, took 39.8 minutes and 79.2 processor-minutes, 215 passed, 0 failed) | the time is simulation on the team's simulator, which spends about ten times as long on a clock under cocotb as in a plain run, because the Python interpreter runs in its process; the cost follows the size of the design, not its activity or Python's, so no testbench change lowers it (`doc/testplan.rst`, "Testbench speed"). The tests take 46.9 processor-minutes, of which `test_sched.large_minor_period_with_a_start_near_the_frame_end` takes 7.4 for 16.8 million mostly idle clocks, which cannot be skipped because the frame timer counts its own clocks; the mutant rows take 19.9 and the proofs 7.1. The tests run once, the clock is made in the testbench tops, the assertions are switched once, and no coroutine wakes every clock |
 | The decoder loses words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs: 117 of 10,000 in `random_sign_transitions`, 48 and 65 with the sender 0.1 % fast and slow (all three in `dv/known_failures.txt`), so `make jitter` fails; the jitter sweep's clean level is about 116 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock, and a chain of them needs a decision that waits for several crossings. Of the 117 lost words of `random_sign_transitions`, 95 carry a Manchester flag (with parity or bit-count flags in 42) and 22 are marked not contiguous with right data; none is missing, extra or valid with wrong data, and the offset forms show the same. The Manchester-error rule for a late mid-bit crossing lost 12 more words at the limit (105 before), because at exactly ±120 ns a valid word and a word with no mid-bit crossing give the same sampled crossings |
 | Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
 | The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
