@@ -481,7 +481,7 @@ unless a row says otherwise.
 | checkpoint duration, first halted clock to the halt release | at most `StateWords + Stagger + n + L + 16` | 80 clocks for 29 stores against 95, 67 for 16 against 82 with responses in the next clock; 90 against 95 and 75 against 82 with every response 8 clocks after its grant | `make test-ls-timing` |
 | rollback duration, core B's difference to the halt release | at most `RESET_HOLD + StateWords + Stagger + n + H + 2L + 32` | 58 clocks against 158 and 88 against 194; 86 against 187 for a fault during a drain of 29 stores | `make test-ls-timing` |
 | one fault, one rollback | exactly one, every `Stagger` | exactly one for every fault kind on either core at `Stagger` 1 to 4 with `RESET_HOLD` 1 | `make test-ls-stagger1` to `test-ls-stagger4` |
-| top-level tests | all pass | TBD_TESTS | `make ci` (`ci-test-ls`) |
+| top-level tests, 17 modules at `Stagger` 2 and `test_ls_stagger` at 1 to 4 | all pass | 109 passed, 0 failed in the `.ci/run` of commit 06ad151 | `make ci` (`ci-test-ls`) |
 | random programs with many faults each, against the fault-free run | same memory and state, or the fatal state for a stated reason; every device access as in the fault-free run but for marked repeats | 600 runs, 150 seeds at each `Stagger` from 1 to 4: 8,253 faults injected, 7,031 rollbacks, 224 ends in the fatal state (201 for the rollback limit, 23 for an uncorrectable slot word), 0 failed runs; 16 seeds at `Stagger` 2 in CI | `make lockstep-campaign`, `make test-ls-campaign` |
 | protocol models: ordering, device accesses exactly once, no device load before its verdict or ahead of a store, forwarding | no error, no deadlock | 61,398 and 3,869 states, no error; each of the nine rejected rules gives its counterexample | `make model` |
 | formal properties | proved | 18 properties proved by k-induction (depth 4 to 20) on the replay and comparator (at `Stagger` 1, 2 and 4), the store buffer and data path, and the checkpoint controller; the forwarding rule bounded to 8 clocks; SVA twins pass under random traffic | `make formal-ls` (in `make ci`) |
