@@ -175,8 +175,9 @@ Normal operation
 
 After ``rst_ni`` both cores are held in reset with their halt requests low
 and the system ports are idle. When the host sets ``ENABLE``, core A leaves
-reset in the next clock and core B ``Stagger`` clocks later, both from their
-own reset vector.
+reset in the third clock after the clock in which the ``CONTROL`` write is
+taken, and core B ``Stagger`` clocks later, both from their own reset
+vector.
 
 Fetches
 ~~~~~~~
@@ -251,10 +252,11 @@ A checkpoint is asked for by the interval timer, by the store buffer at its
 mark, by a device store or device load, and by the host (``COMMAND``). The
 interval timer asks ``CKPT_INTERVAL`` clocks after the ``CKPT_COMMIT``
 clock, the ``RB_RELEASE`` clock or the first run clock after ``ENABLE`` is
-set. A
-checkpoint starts only from the run phase. A request that arrives during a
-checkpoint or rollback is kept, except that a rollback clears the requests
-of the buffer and of device accesses, which a resumed core raises again.
+set. Checkpoint requests are taken only in the run phase. A request that
+arrives during a checkpoint or rollback is kept, except that a rollback
+clears the requests of the buffer and of device accesses, which a resumed
+core raises again. A device store granted during ``CKPT_HALT`` is drained by
+that checkpoint and asks for none after it.
 
 The sequence is:
 
@@ -317,15 +319,16 @@ Before the first checkpoint there is no committed slot. Step 4 is then
 skipped and the cores restart from their reset vector, which is consistent
 because memory is unchanged since ``ENABLE``.
 
-One fault causes one rollback. From the start of step 1 until ``Stagger +
-2`` clocks after core A enters reset, comparator reports, alerts and halt
-timeouts are ignored, because the reports still in the comparator then come
-from the run before the reset. A report or alert after that is kept, and
-the first one kept gives the cause of the next rollback. The comparison is
-disabled from the start of step 1 and enabled again from the first clock of
-core A's reset. The halt requests stay high through step 1. The enable follows core A's outputs through
-the comparator's delay, so it opens on core B's timeline, when core B is
-also in reset.
+One fault causes one rollback. From the start of step 1 until the clock
+``Stagger + 2`` clocks after core A enters reset, that clock excluded,
+comparator reports, alerts and halt timeouts are ignored, because the
+reports still in the comparator then come from the run before the reset. A
+report or alert after that is kept, and the first one kept gives the cause
+of the next rollback. The comparison is disabled from the start of step 1
+and enabled again from the first clock of core A's reset. The halt requests
+stay high through step 1. The enable follows core A's outputs through the
+comparator's delay, so it opens on core B's timeline, when core B is also in
+reset.
 
 A rollback takes at most ``RESET_HOLD + StateWords + Stagger + n + H + 2L +
 32`` clocks from the clock in which core B drives the differing value to the
@@ -371,8 +374,10 @@ Enable and disable
 
 Clearing ``ENABLE`` runs step 1 of a rollback (phase ``STOPPING``), then
 holds both cores in reset through the replay with their halt requests low
-and empties the buffer, and the block is disabled. A clear during a drain
-lets the checkpoint commit first. A clear wins over a fault in the same
+and empties the buffer, and the block is disabled. From the third clock
+after the clock in which the clearing write is taken, core A gets no grant
+and its buffered stores are dropped. A clear during a drain lets the
+checkpoint commit first. A clear wins over a fault in the same
 clock and drops a kept fault. A clear in the fatal state changes nothing.
 
 Setting ``ENABLE`` is accepted only in the disabled or fatal phase with
@@ -394,24 +399,30 @@ comparator must report a mismatch whose differing bits are exactly the
 injected bit. In report mode (``real`` clear) that report is logged as a
 self-test that passed, counted, and causes no rollback. In mismatch mode
 (``real`` set) it is handled as a real mismatch with cause ``SELFTEST``,
-which runs the whole rollback. A self-test whose report does not come 2
-clocks after the injection, or differs in other bits, is logged as failed,
+which runs the whole rollback. While the block is disabled, a self-test in
+mismatch mode is logged as passed, runs no rollback and counts in no
+counter. A self-test whose report does not come 2 clocks after the
+injection, or differs in other bits, is logged as failed,
 and other differing bits are handled as a real mismatch, reported with
 their own lowest bit. A real difference in the injected bit itself cancels
-the inversion and is also a real mismatch. A bit index of 137 or more
+the inversion and is also a real mismatch, and ``SELFTEST_STATUS`` then
+reads done, not passed, with nothing seen. A bit index of 137 or more
 inverts nothing, so that self-test fails. ``SELFTEST_STATUS`` gives the
 group and lowest bit of what was seen, the injected bit included, and 0
-when nothing was seen. The self-test is busy from the clock after the write
-to the clock in which it ends, and a write of ``SELFTEST`` with ``go`` set
-while it is busy is ignored. With the comparison enabled throughout, the
-self-test ends, and its ``SELFTEST`` entry has the time of, the fourth clock
-after the clock in which the AXI write is taken.
+when nothing was seen. The self-test is busy from the second clock after the
+clock in which the AXI write is taken to the clock in which it ends, and a
+write of ``SELFTEST`` with ``go`` set that is applied while it is busy is
+ignored. With the comparison enabled throughout, the self-test ends, and its
+``SELFTEST`` entry has the time of, the fifth clock after the clock in which
+the AXI write is taken.
 
 Registers
 ---------
 
 The AXI4-Lite slave has the bus controller's signals, widths and response
-codes. Registers are at byte addresses 0x000 to 0x2FF. An offset that holds
+codes. When a write and a read are presented in one cycle, the write is
+served first. A write is applied in the clock after the clock in which it
+is taken. Registers are at byte addresses 0x000 to 0x2FF. An offset that holds
 no register in the table below, any address from 0x300 up, a write to the
 log or slot windows, and a refused ``ENABLE`` write get SLVERR. Writes to
 read-only registers are ignored with OKAY, and a read of ``COMMAND``
@@ -423,11 +434,11 @@ accepts nothing while ``rst_ni`` is low or in the clock after it rises.
 Offset       Name                  Access Reset       Fields
 ============ ===================== ====== =========== =============================================
 0x000        ``ID``                RO     0x45504C53
-0x004        ``VERSION``           RO     0x00000100
+0x004        ``VERSION``           RO     0x00000100  15:8 major (1), 7:0 minor (0)
 0x008        ``CONTROL``           RW     0           0 ``ENABLE``
 0x00C        ``COMMAND``           WO     \-          0 checkpoint request, 1 clear counters and
                                                       ``LOG_OVERFLOW``
-0x010        ``STATUS``            RO     0           3:0 phase, 4 fatal, 5 slot committed,
+0x010        ``STATUS``            RO     0x00000040  3:0 phase, 4 fatal, 5 slot committed,
                                                       6 system ports quiet, 7 self-test busy,
                                                       13:8 buffered entries, 19:16 fatal cause
 0x014        ``CKPT_INTERVAL``     RW     4096        23:0 clocks, 0 off, 1 to 255 stored as 256
@@ -512,8 +523,8 @@ k   Counter                 Counts
 === ======================= =====================================================
 
 A mismatch during a drain counts when its rollback starts, after the commit.
-A self-test in mismatch mode counts in its group, and ``SELFTESTS`` counts
-only report-mode self-tests that passed.
+A self-test in mismatch mode with the block enabled counts in its group, and
+``SELFTESTS`` counts only report-mode self-tests that passed.
 
 Interrupts
 ~~~~~~~~~~
@@ -608,6 +619,9 @@ checkpoint duration             first clock with ``core_halted_i[0]`` high to
                                 after it
 rollback duration               ``t`` to the first clock with
                                 ``core_halt_req_o[0]`` low after the rollback
+halt time-out                   the ``ROLLBACK`` entry has the time of the first
+                                clock with ``core_halt_req_o[0]`` high plus
+                                ``HALT_TIMEOUT``
 =============================== =============================================
 
 Where requests meet
@@ -646,9 +660,10 @@ an ``IRQ_STATUS`` clear and its cause    the cause wins and the bit stays set
 Reset
 -----
 
-``rst_ni`` resets the whole block, which has one clock domain. From the
-clock in which it falls, while it is low and until the internal reset ends
-two clocks after it rises, both cores are held in reset with their halt
-requests low, the system request outputs are low, the core grants are low
-and the AXI ready outputs are low. Every register returns to its reset
-value, both slots are empty, the log is empty and the block is disabled.
+``rst_ni`` resets the whole block, which has one clock domain. It must be
+held low for at least two clock edges. From the clock in which it falls,
+while it is low and until the internal reset ends two clocks after it rises,
+both cores are held in reset with their halt requests low, the system
+request outputs are low, the core grants are low and the AXI ready outputs
+are low. Every register returns to its reset value, both slots are empty,
+the log is empty and the block is disabled.
