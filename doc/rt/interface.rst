@@ -40,8 +40,10 @@ Port                         Dir   Description
 ============================ ===== ====================================================
 
 The AXI4-Lite slave has the same signals, widths and response codes as the
-bus controller's. Registers are at byte addresses 0x0000 to 0x0FFF and the
-message RAM at 0x4000 to 0x7FFF. An access to any other address gets SLVERR.
+bus controller's. When a write and a read are presented in one cycle, the
+write is served first. Registers are at byte addresses 0x0000 to 0x0FFF and
+the message RAM at 0x4000 to 0x7FFF. An access to any other address gets
+SLVERR.
 
 Time points
 -----------
@@ -84,6 +86,12 @@ unless the line is quiet for a quarter bit (16 clocks) after its parity bit
 or the next sync follows contiguously. Activity that starts within that
 quarter bit and forms no sync cannot be told from a further bit, so a command
 word followed by it is ignored.
+
+The decoder delivers a word in cycle ``End + 19`` when the line goes idle
+after it, and in cycle ``End + 83`` when the next word follows it
+contiguously. A word cut short by an idle line is delivered 19 cycles after
+the line goes idle, with a bit-count error, and ends a receive as
+``DATA_ERROR``.
 
 The command word holds the RT address in bits 15:11, T/R in bit 10 (1 is
 transmit), the subaddress in bits 9:5 and the word count or mode code in
@@ -186,17 +194,19 @@ another sender. A line-activity onset on the message's bus between ``P`` and
 the reply start holds the reply until the decoder decides. A confirmed sync
 ends the message as ``WORD_COUNT`` with no reply, and the word is handled
 like any other word (a command for this RT is served). Activity that fails
-to form a sync releases the hold, at the latest one sync decision time
-(193 clocks) after its onset, as in the bus controller. The reply then
-starts at once and the message ends as ``LATE_REPLY`` if ``R - P`` exceeds
-``RESP_DELAY + 1``.
+to form a sync releases the hold, at the latest one sync decision time (193
+clocks) after its onset, as in the bus controller. An onset that reaches the
+pins less than the decoder's input latency (6 clocks) before the reply start
+does not hold the reply. The reply then starts at once and the message ends
+as ``LATE_REPLY`` if ``R - P`` exceeds ``RESP_DELAY + 1``.
 
 A broadcast is complete once the line has gone idle after its last word. A
 sync confirmed after that belongs to the next message and does not end the
 broadcast, which ends at its usual time, so a bus controller can start the
 next message after the minimum gap of the standard whatever ``RESP_DELAY``
 is. A message on a shut-down bus likewise ignores syncs after its reply
-would have started.
+would have started, other than a command for this RT on that bus (see
+"Shutdown and fail-safe").
 
 Activity after the line has gone idle neither delays a broadcast's end nor
 changes its outcome, so a broadcast is never ``LATE_REPLY``. On a shut-down
@@ -283,9 +293,10 @@ Shutdown and fail-safe
 
 A command received on a bus whose transmitter is shut down is processed as
 usual (data stored, mode codes executed) but no word is transmitted, and it
-ends as ``SHUTDOWN`` when its reply would have ended. A broadcast command,
-which has no reply, ends as on a bus that is not shut down. Reset and reset
-remote terminal clear both shutdowns.
+ends as ``SHUTDOWN`` when its reply would have ended. A command for this RT
+on the shut-down bus before then ends the message as ``WORD_COUNT``. A
+broadcast command, which has no reply, ends as on a bus that is not shut
+down. Reset and reset remote terminal clear both shutdowns.
 
 The encoder's fail-safe stops a transmission that lasts 43,520 clocks, which
 no legal reply reaches (33 words are 42,240 clocks). A trip idles the pins,
@@ -328,14 +339,13 @@ A message that ends with any outcome but ``OK``, ``LATE_REPLY`` and
 Message end
 -----------
 
-A message with a reply ends in the first idle cycle after its last word.
-A broadcast message ends in the cycle its reply would have started, and a
-message on a shut-down bus when its reply would have ended. An error ends
-the message when it is found. At a valid end the buffers commit, mode codes
-take effect, ``sync_o`` pulses for the synchronize codes, and the counters
-and log see the end. The host sees
-the state row, counters and log entry of a message within 256 clocks of its
-end.
+A message with a reply ends in the first idle cycle after its last word. A
+broadcast message ends in the cycle before the one in which its reply would
+have started, and a message on a shut-down bus when its reply would have
+ended. An error ends the message when it is found. At a valid end the
+buffers commit, mode codes take effect, ``sync_o`` pulses for the
+synchronize codes, and the counters and log see the end. The host sees the
+state row, counters and log entry of a message within 256 clocks of its end.
 
 Superseding commands
 --------------------
@@ -425,14 +435,15 @@ not protect the host from torn data.
 Ping-pong receive
 ~~~~~~~~~~~~~~~~~
 
-A receive message writes the buffer that is not current. Its first data
-word written clears ``fresh``. A valid end sets ``fresh``, and then, when the
+A receive message writes the buffer that is not current. Its first data word
+written clears ``fresh``. A valid end sets ``fresh``, and then, when the
 subaddress is not locked, makes the written buffer current and clears
 ``fresh``. The host locks receive subaddresses through ``LOCK``. While a
 subaddress is locked its current buffer does not change. At an unlock, when
-``fresh`` is set, the other buffer becomes current and ``fresh`` is cleared.
-A message that failed after writing part of the other buffer has cleared
-``fresh``, so its words never become current.
+``fresh`` is set, the other buffer becomes current and ``fresh`` is cleared,
+whatever the descriptor's ``mode``. A message that failed after writing part
+of the other buffer has cleared ``fresh``, so its words never become
+current.
 
 An unlock that meets a receive message to the subaddress in progress does
 not flip at once, because the message writes the other buffer. The flip is
@@ -566,8 +577,11 @@ an entry dropped in the same cycle counts after the clear.
 descriptor with ``irq`` set), ``OVERFLOW`` (an entry dropped), ``FAILSAFE``
 (a fail-safe trip) and ``RESET_RT`` (reset remote terminal executed).
 Writing 1 clears a cause, and a cause raised in the same cycle stays set.
-``irq_o`` is high in the cycle after any cause is set with its bit set in
-``IRQ_MASK``.
+``irq_o`` rises in the third cycle after the cycle in which a cause with its
+bit set in ``IRQ_MASK`` is set. ``RESET_RT``, for example, is set in the
+first idle cycle ``E`` after the reply to mode code 8, and ``irq_o`` rises
+in ``E + 3``. A cause that writes of 1 to ``IRQ_STATUS`` leave set counts as
+set in the last cycle in which such a write leaves it set.
 
 Registers
 ---------
@@ -576,7 +590,7 @@ Registers
 Address      Name                  Access Reset       Contents
 ============ ===================== ====== =========== ==========================================
 0x000        ``ID``                RO     0x45505254  block identifier
-0x004        ``VERSION``           RO     0x00000100  version 0.1
+0x004        ``VERSION``           RO     0x00000100  15:8 major (1), 7:0 minor (0)
 0x008        ``CTRL``              RW     0           0 ``ENABLE``, 1 ``BCAST_ENABLE``,
                                                       2 ``DBC_ACCEPT``
 0x00C        ``STATUS``            RO     \-          0 post-reset pass running, 1 enabled,
@@ -627,7 +641,8 @@ and writes of offsets the table does not list, get SLVERR. A read of
 ``COMMAND`` returns 0.
 
 Register changes apply from the next command. ``RESP_DELAY`` and
-``RTRT_TIMEOUT`` are taken when a command is validated.
+``RTRT_TIMEOUT`` are taken when a command for this RT is validated, which in
+an RT-RT receive is its receive command.
 
 Enable and address straps
 -------------------------
@@ -637,21 +652,23 @@ them. A ``CTRL`` write that sets ``ENABLE`` while it is clear latches the
 straps. The write gets SLVERR and changes nothing when the six strap bits
 have even parity, when the address is 31, or while the post-reset pass runs.
 While ``ENABLE`` is clear the RT ignores both buses and never transmits.
-Clearing ``ENABLE`` ends the message in progress as ``DISABLED`` and stops
-a transmission within two clocks.
+Clearing ``ENABLE`` ends the message in progress as ``DISABLED``, and the
+pins are idle from the third clock after the handshake of the clearing
+write. A message that ends in the clock after the handshake ends as usual.
 
 Reset
 -----
 
 ``rst_ni`` is asserted asynchronously and released through the reset
-synchronizer. Reset inhibits both transmitters, holds the AXI ready signals
-low, puts every register to its reset value, and clears the counters, the
-log indices, the locks, the shutdowns and the ping-pong and ring state. The
-RAM keeps its contents. When reset ends, the post-reset pass writes every
-state row to 0, which takes at most 256 clocks. During the pass, register and
-RAM accesses are served, and only a write that sets ``ENABLE`` is refused. An
-AXI transfer in progress when reset is asserted is lost. The block has one
-clock domain, and ``rst_ni`` resets all of it.
+synchronizer. It must be held low for at least two clock edges. Reset
+inhibits both transmitters, holds the AXI ready signals low, puts every
+register to its reset value, and clears the counters, the log indices, the
+locks, the shutdowns and the ping-pong and ring state. The RAM keeps its
+contents. When reset ends, the post-reset pass writes every state row to 0,
+which takes at most 256 clocks. During the pass, register and RAM accesses
+are served, and only a write that sets ``ENABLE`` is refused. An AXI
+transfer in progress when reset is asserted is lost. The block has one clock
+domain, and ``rst_ni`` resets all of it.
 
 Requests that meet
 ------------------
