@@ -124,7 +124,10 @@ The gap reference points are the end of every transmitted or received word
 on either bus, the ``D`` of every window in which no response was confirmed
 by ``D``, and every fail-safe trip. A start may be at the earliest in the
 cycle ``reference + GAP``. A response that is heard therefore sets the gap
-from its own end, not from its window's ``D``.
+from its own end, not from its window's ``D``. When the last word of a
+faulty response is too long (bits after its parity), a retry keeps ``GAP``
+after the line goes idle, and any other start keeps ``GAP`` after that
+word's End (``S + 1184``).
 
 A start is held for at most one sync decision time (193 clocks) after a
 line-activity onset on either bus that is not the block's own echo, and,
@@ -280,14 +283,15 @@ Outcome of one attempt
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The checks of a response window are applied in this order, and the first
-that applies decides the attempt:
+that applies decides the attempt, except as rule 3 states:
 
 1. No status word with ``S <= D`` on the attempt's bus: ``NO_RESPONSE``.
 2. The first word is invalid, has a data sync, or carries an RT address other
    than the addressed RT: ``FORMAT``.
 3. The status has message error set: ``MSG_ERROR``. Else, busy set:
-   ``BUSY``. The reply is then a status-only reply, the attempt ends at the
-   end of the status word, and any data word after it is a ``FORMAT`` error.
+   ``BUSY``. The reply is then a status-only reply and the attempt ends at
+   the end of the status word. A data word that follows such a status makes
+   the attempt ``FORMAT``.
 4. The response time is below ``RESP_MIN`` or above ``RESP_MAX``: ``FORMAT``.
 5. A data word is invalid, has a command sync, is not contiguous, or the
    number of data words differs from the expected count: ``FORMAT``.
@@ -302,11 +306,10 @@ In a silent window (broadcast) any word with ``S <= D`` is a ``FORMAT``
 error.
 
 A window in which no response was heard is decided at ``D + 82`` for every
-``TIMEOUT`` from 0 to 4095, because a status with ``S = D`` is confirmed only
-then (the decoder's input latency plus its sync confirmation). After a
-no-response, the entry that records the outcome (``ATTEMPT_FAILED`` or the
-end summary) is therefore tagged at the same distance after ``D`` for every
-``TIMEOUT`` when no other event is pending.
+``TIMEOUT`` from 0 to 4095, because a status with ``S = D`` is confirmed
+only then (the decoder's input latency plus its sync confirmation). After a
+no-response, ``ATTEMPT_FAILED`` is therefore tagged ``D + 87`` and the end
+summary ``D + 88`` for every ``TIMEOUT``, when no other event is pending.
 
 In RT-RT the transmitting RT's window comes first and decides the attempt
 with the rules above. When it passes, the receiving RT's window starts at
@@ -328,10 +331,11 @@ transmitting RT's status (its RT address is ``command1``'s) is logged as
 RT.
 
 Words received on the other bus while an attempt is open are discarded, and
-the first is logged as ``WRONG_BUS`` once per attempt. A response whose
-first sync is confirmed with ``S > D``, or that arrives when no attempt is
-open, is discarded and logged as ``LATE_RESPONSE`` once per response. It
-holds the next start until it ends.
+the first is logged as ``WRONG_BUS`` once per attempt. Such a word counts as
+received while the attempt is open when its sync is confirmed while the
+attempt is open. A response whose first sync is confirmed with ``S > D``, or
+that arrives when no attempt is open, is discarded and logged as
+``LATE_RESPONSE`` once per response. It holds the next start until it ends.
 
 Fail-safe
 ~~~~~~~~~
@@ -351,11 +355,13 @@ outcome of its last attempt. ``NO_RESPONSE`` and ``TX_FAULT`` use the
 no-response trigger.
 
 The first attempt is on ``preferred_bus``, unless the health table has that
-bus demoted for the addressed RT (for RT-RT, for either RT) and the other bus
-is not demoted for it, or unless ``forced_bus`` is set. With ``forced_bus``
-every attempt is on the preferred bus. Otherwise, with ``alternate_first``
-every retry goes on the bus opposite the previous attempt, and without it
-the first retry stays on the same bus and later retries alternate.
+bus demoted for the addressed RT and the other bus is not demoted for it, or
+unless ``forced_bus`` is set. In RT-RT the first attempt leaves the
+preferred bus only when that bus is demoted for either RT and the other bus
+is demoted for neither. With ``forced_bus`` every attempt is on the
+preferred bus. Otherwise, with ``alternate_first`` every retry goes on the
+bus opposite the previous attempt, and without it the first retry stays on
+the same bus and later retries alternate.
 
 A retry is armed as soon as the failed attempt's outcome is known and starts
 at its gap release, unless a start hold applies. After a no-response the
@@ -418,10 +424,10 @@ Frames
 ~~~~~~
 
 Setting ``CTRL.ENABLE`` arms the scheduler. Minor frame 0 begins at the
-first tick at which ``chip_time_i >= START_TIME``, so instances given one
-start time begin their frames together. Every later ``sync_i`` pulse is a
-tick that begins the next minor frame. Minor frames 0 to ``MINOR_COUNT - 1``
-form the major frame, which repeats.
+first tick whose ``sync_i`` cycle has ``chip_time_i >= START_TIME``, so
+instances given one start time begin their frames together. Every later
+``sync_i`` pulse is a tick that begins the next minor frame. Minor frames 0
+to ``MINOR_COUNT - 1`` form the major frame, which repeats.
 
 Minor frame ``i`` uses entry ``i`` of the minor-frame table at RAM byte
 ``0x1400 + 4 * i``: bits 13:2 give the RAM byte address of its schedule list
@@ -475,18 +481,21 @@ reaches the head.
 While frames run, the head starts only when it fits: ``E + duration + GAP <=
 L``, where ``E`` is the frame time at the check plus the larger of the
 remaining gap and 8 clocks, and ``L`` is the offset of the next scheduled
-start in the frame, or ``MINOR_PERIOD`` when the frame has none left. The sum
-is computed in 26 bits without wrap-around. An armed aperiodic message whose
-start is delayed by a hold is checked again in every cycle before it starts,
-and is withdrawn back to the head of the queue, with no end, if it no longer
-fits. While frames run, a head whose ``duration + GAP`` exceeds ``MINOR_PERIOD``
-ends at once as ``NEVER_FITS``. A head that has not fitted for ``MINOR_COUNT`` ticks ends as
-``FIT_TIMEOUT``, so the entries behind it can run. Such a head has ended
-even while its end record waits for the retry engine. A later flush or a
-change of ``CTRL`` does not change its outcome, and it keeps its queue place
-and its count in ``APER_STATUS`` until the record is written. A head ends
-this way only once it has been captured and its duration computed, so a
-flush that comes earlier ends it as ``SKIPPED``.
+start in the frame, or ``MINOR_PERIOD`` when the frame has none left. The
+sum is computed in 26 bits without wrap-around. An armed aperiodic message
+whose start is delayed by a hold is checked again in every cycle before it
+starts, and is withdrawn back to the head of the queue, with no end, if it
+no longer fits. While frames run, a head whose ``duration + GAP`` exceeds
+``MINOR_PERIOD`` ends at once as ``NEVER_FITS``. A head that has not fitted
+for ``MINOR_COUNT`` ticks ends as ``FIT_TIMEOUT``, so the entries behind it
+can run. The ticks are counted from the head's capture, and only those at
+which frames already run and ``APER_ENABLE`` is set count, so the tick that
+begins frame 0 does not. A head that ends as ``NEVER_FITS`` or
+``FIT_TIMEOUT`` has ended even while its end record waits for the retry
+engine. A later flush or a change of ``CTRL`` does not change its outcome,
+and it keeps its queue place and its count in ``APER_STATUS`` until the
+record is written. A head ends this way only once it has been captured and
+its duration computed, so a flush that comes earlier ends it as ``SKIPPED``.
 
 While frames do not run (``CTRL.ENABLE`` is 0), queued messages run as soon as
 they can. While ``ENABLE`` is 1 and frame 0 has not begun, the queue waits.
@@ -532,12 +541,14 @@ Row     Bits   Field         Meaning
 
 The block writes row 0, then row 1, and only then advances ``LOG_WR_INDEX``,
 so every entry the host sees is complete. The host consumes entries by
-writing ``LOG_RD_INDEX``. An event is recorded within 256 clocks of its cause
-unless earlier events are still being written. Every end passes through the
-retry engine, which holds one message at a time, so the end of an entry
-withdrawn at a tick, and the immediate end of an aperiodic head
-(``NEVER_FITS``, ``FIT_TIMEOUT``, a flush), is recorded only after the
-message in progress or armed has ended.
+writing ``LOG_RD_INDEX``. An event is recorded within 256 clocks of its
+cause unless earlier events are still being written. Every end passes
+through the retry engine, which holds one message at a time. The end of an
+entry withdrawn at a tick, and the immediate end of an aperiodic head
+(``NEVER_FITS``, ``FIT_TIMEOUT``, a flush), waits until the retry engine is
+free with no scheduled entry due. Under a late schedule that can be after
+several messages, and a ``NEVER_FITS`` head keeps its queue place until
+then.
 
 ====== ===================== ====================================================
 Code   Event                 Detail
@@ -705,18 +716,20 @@ Reset
 -----
 
 ``rst_ni`` resets the whole block, which has one clock domain. The core
-enters reset two clocks after ``rst_ni`` falls, and the transmit pins go idle
-(``tx_inh = 1``) at once. The block leaves reset two clocks after ``rst_ni``
-rises. Reset puts every register to its reset value, clears the ping-pong
-state, the aperiodic queue, the log indices and the counters, and starts the
-health table clear. It keeps every other RAM content. No AXI channel accepts
-a transfer while the block is in reset (every ready is 0), and an AXI
-transfer in progress when reset is asserted is lost: its response never
-comes, and a write taken in the last cycles before the core enters reset may
-or may not have been applied. A commit whose write response has not been
-given is written whole or not at all. An access presented in the first cycle after reset ends is taken (its ready
-rises in the second cycle) and served like any other, and only a write that
-sets ``CTRL.ENABLE`` is refused until the health clear ends.
+enters reset two clocks after ``rst_ni`` falls, and the transmit pins go
+idle (``tx_inh = 1``) at once. The block leaves reset two clocks after
+``rst_ni`` rises. ``rst_ni`` must be held low for at least two clock edges.
+Reset puts every register to its reset value, clears the ping-pong state,
+the aperiodic queue, the log indices and the counters, and starts the health
+table clear. It keeps every other RAM content. No AXI channel accepts a
+transfer while the block is in reset (every ready is 0), and an AXI transfer
+in progress when reset is asserted is lost: its response never comes, and a
+write taken in the last cycles before the core enters reset may or may not
+have been applied. A commit whose write response has not been given is
+written whole or not at all. An access presented in the first cycle after
+reset ends is taken (its ready rises in the second cycle) and served like
+any other, and only a write that sets ``CTRL.ENABLE`` is refused until the
+health clear ends.
 
 Limits
 ------
