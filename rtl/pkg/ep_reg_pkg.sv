@@ -41,7 +41,7 @@ package ep_reg_pkg;
   localparam logic [11:0] RegPolicyBase = 12'h100;
 
   localparam logic [31:0] IdValue = 32'h4550_4243;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0000_0101;
 
   // ctrl
   localparam int unsigned CtrlEnableBit = 0;

@@ -45,9 +45,13 @@
 #define EP_BC_POLICY_COUNT     8u
 
 #define EP_BC_ID_VALUE         0x45504243u
-#define EP_BC_VERSION_VALUE    0x00010000u
+#define EP_BC_VERSION_VALUE    0x00000101u
 
 /* register fields */
+#define EP_BC_VERSION_MINOR_SHIFT     0u
+#define EP_BC_VERSION_MINOR_MASK      0xFFu
+#define EP_BC_VERSION_MAJOR_SHIFT     8u
+#define EP_BC_VERSION_MAJOR_MASK      0xFFu
 #define EP_BC_CTRL_ENABLE             (1u << 0)
 #define EP_BC_CTRL_APER_ENABLE        (1u << 1)
 #define EP_BC_STATUS_CLEAR_BUSY       (1u << 0)

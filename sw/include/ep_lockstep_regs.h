@@ -45,6 +45,10 @@
 #define EP_LOCKSTEP_STATE_WORDS_MAX          48u
 
 /* register fields */
+#define EP_LOCKSTEP_VERSION_MINOR_SHIFT      0u
+#define EP_LOCKSTEP_VERSION_MINOR_MASK       0xFFu
+#define EP_LOCKSTEP_VERSION_MAJOR_SHIFT      8u
+#define EP_LOCKSTEP_VERSION_MAJOR_MASK       0xFFu
 #define EP_LOCKSTEP_CONTROL_ENABLE           (1u << 0)
 #define EP_LOCKSTEP_COMMAND_CHECKPOINT       (1u << 0)
 #define EP_LOCKSTEP_COMMAND_CLEAR_COUNTERS   (1u << 1)

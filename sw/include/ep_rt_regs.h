@@ -36,6 +36,10 @@
 #define EP_RT_VERSION_VALUE           0x00000100u
 
 /* register fields */
+#define EP_RT_VERSION_MINOR_SHIFT     0u
+#define EP_RT_VERSION_MINOR_MASK      0xFFu
+#define EP_RT_VERSION_MAJOR_SHIFT     8u
+#define EP_RT_VERSION_MAJOR_MASK      0xFFu
 #define EP_RT_CTRL_ENABLE             (1u << 0)
 #define EP_RT_CTRL_BCAST_ENABLE       (1u << 1)
 #define EP_RT_CTRL_DBC_ACCEPT         (1u << 2)
