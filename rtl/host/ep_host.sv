@@ -7,6 +7,9 @@ module ep_host
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
+`ifndef SYNTHESIS
+    input  logic                                          raw_rst_ni,
+`endif
     input  chip_time_t                                    time_i,
     input  logic                                          s_axi_awvalid_i,
     output logic                                          s_axi_awready_o,
@@ -92,6 +95,9 @@ module ep_host
   ep_host_axi u_axi (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+`ifndef SYNTHESIS
+      .raw_rst_ni     (raw_rst_ni),
+`endif
       .s_axi_awvalid_i(s_axi_awvalid_i),
       .s_axi_awready_o(s_axi_awready_o),
       .s_axi_awaddr_i (s_axi_awaddr_i),

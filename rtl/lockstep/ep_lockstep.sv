@@ -418,6 +418,9 @@ module ep_lockstep
   ) u_host (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
+`ifndef SYNTHESIS
+      .raw_rst_ni         (rst_ni),
+`endif
       .s_axi_awvalid_i    (s_axi_awvalid_i),
       .s_axi_awready_o    (awready),
       .s_axi_awaddr_i     (s_axi_awaddr_i),

@@ -6,6 +6,10 @@ module ep_lockstep_host
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    // simulation only, left open where rst_ni is itself the raw reset
+`ifndef SYNTHESIS
+    input  logic                             raw_rst_ni = 1'b1,
+`endif
     input  logic                             s_axi_awvalid_i,
     output logic                             s_axi_awready_o,
     input  logic        [      AxiAddrW-1:0] s_axi_awaddr_i,
@@ -108,6 +112,9 @@ module ep_lockstep_host
   ep_host_axi u_axi (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+`ifndef SYNTHESIS
+      .raw_rst_ni     (raw_rst_ni),
+`endif
       .s_axi_awvalid_i(s_axi_awvalid_i),
       .s_axi_awready_o(s_axi_awready_o),
       .s_axi_awaddr_i (s_axi_awaddr_i),

@@ -279,6 +279,9 @@ module ep_rt
   ep_rt_host u_host (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+`ifndef SYNTHESIS
+      .raw_rst_ni     (rst_ni),
+`endif
       .s_axi_awvalid_i(s_axi_awvalid_i),
       .s_axi_awready_o(s_axi_awready_o),
       .s_axi_awaddr_i (s_axi_awaddr_i),

@@ -335,6 +335,9 @@ module ep_bc
   ) u_host (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
+`ifndef SYNTHESIS
+    .raw_rst_ni         (rst_ni),
+`endif
     .time_i             (chip_time_i),
     .s_axi_awvalid_i    (s_axi_awvalid_i),
     .s_axi_awready_o    (s_axi_awready_o),

@@ -3,6 +3,9 @@ module ep_host_axi
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+`ifndef SYNTHESIS
+    input  logic                  raw_rst_ni,
+`endif
     input  logic                  s_axi_awvalid_i,
     output logic                  s_axi_awready_o,
     input  logic [  AxiAddrW-1:0] s_axi_awaddr_i,
@@ -164,12 +167,19 @@ module ep_host_axi
   assign s_axi_rdata_o  = rdata_q;
 
   // channel rules
+`ifndef SYNTHESIS
+  // the manager may drop its valids as soon as the raw reset falls, two
+  // clocks before the synchronized reset reaches this unit
+  logic requests_checked;
+  assign requests_checked = rst_ni && raw_rst_ni;
+`endif
+
   `EP_ASSERT(AwHeld_A, s_axi_awvalid_i && !s_axi_awready_o |=> s_axi_awvalid_i && $stable
-                       (s_axi_awaddr_i))
+                       (s_axi_awaddr_i), clk_i, requests_checked)
   `EP_ASSERT(WHeld_A, s_axi_wvalid_i && !s_axi_wready_o |=> s_axi_wvalid_i && $stable
-                      ({s_axi_wdata_i, s_axi_wstrb_i}))
+                      ({s_axi_wdata_i, s_axi_wstrb_i}), clk_i, requests_checked)
   `EP_ASSERT(ArHeld_A, s_axi_arvalid_i && !s_axi_arready_o |=> s_axi_arvalid_i && $stable
-                       (s_axi_araddr_i))
+                       (s_axi_araddr_i), clk_i, requests_checked)
   `EP_ASSERT(BHeld_A, s_axi_bvalid_o && !s_axi_bready_i |=> s_axi_bvalid_o && $stable(s_axi_bresp_o
                                                                                          ))
   `EP_ASSERT(RHeld_A, s_axi_rvalid_o && !s_axi_rready_i |=> s_axi_rvalid_o && $stable
