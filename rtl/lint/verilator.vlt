@@ -1,6 +1,8 @@
 `verilator_config
-// disable iff on the internal reset in assertions samples a net that also drives asynchronous resets; this is only in simulation checks
-lint_off -rule SYNCASYNCNET
+// the raw reset clears the encoders' pin flops at once and also disables the pin assertions, which synthesis does not read
+lint_off -rule SYNCASYNCNET -file "*rtl/top/ep_bc.sv" -match "*'rst_ni'*disable iff (out_checked*"
+// the reset synchronizer samples the raw reset, which also clears the encoders' pin flops at once
+lint_off -rule SYNCASYNCNET -file "*rtl/top/ep_bc.sv" -match "*'rst_ni'*meta_q <= rst_ni*"
 // the kit's macro model is read only for the synthesis build's lint and is not ours to change
 lint_off -file "*/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
 // package constants serve the RTL, the testbench and the documents alike, so not every one is read by the RTL
