@@ -634,7 +634,7 @@ Registers
 Offset       Name                 Access Reset        Fields
 ============ ==================== ====== ============ ================================================
 0x000        ``ID``               RO     0x45504243   block identifier
-0x004        ``VERSION``          RO     0x00010000   version
+0x004        ``VERSION``          RO     0x00000101   15:8 major (1), 7:0 minor (1)
 0x008        ``CTRL``             RW     0            0 ``ENABLE``, 1 ``APER_ENABLE``
 0x00C        ``STATUS``           RO     0            0 ``CLEAR_BUSY``, 1 ``RUNNING``, 2 ``MESSAGE``, 3 ``COMMIT_BUSY``
 0x010        ``COMMAND``          WO     0            0 ``FLUSH``, 1 ``CLEAR_COUNTERS``
