@@ -42,8 +42,8 @@ export PRE_CTS_TCL = $(SYN_DIR)/time_reset_checks.tcl
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
-# decap cells break the kit's Metal1 spacing rule in the sign-off DRC
-export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+# filler and decoupling cells
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2 sg13g2_decap_4 sg13g2_decap_8
 
 # sign-off figures per corner
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff_report.tcl
