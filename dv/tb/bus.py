@@ -114,13 +114,14 @@ def parity_bit(data):
 
 
 def word_segments(data, sync=DATA, parity_error=False, manchester_error_bit=None,
-                  bits=16, sync_half=SYNC_HALF):
-    """(level, clocks) of one word; the sync is 1.5 bits per half."""
+                  bits=16, sync_half=SYNC_HALF, cut=None):
+    """(level, clocks) of one word; the sync is 1.5 bits per half. A word
+    cut short stops after the first `cut` bits that follow its sync."""
     first = HIGH if sync == COMMAND else LOW
     segments = [(first, sync_half), (-first, sync_half)]
     payload = [(data >> (15 - k)) & 1 for k in range(16)]
     payload.append(parity_bit(data) ^ int(parity_error))
-    for k, bit in enumerate(payload[:bits] + payload[16:]):
+    for k, bit in enumerate((payload[:bits] + payload[16:])[:cut]):
         level = HIGH if bit else LOW
         if k == manchester_error_bit:
             segments += [(level, BIT)]

@@ -1,9 +1,9 @@
 from dataclasses import dataclass, field, replace
 
-from bus import MID_PARITY, SYNC_HALF, SYNC_TO_PARITY, WORD
+from bus import END_AFTER_SYNC, MID_PARITY, SYNC_HALF, SYNC_TO_PARITY, WORD
 from regs import REGS
 from rt import MODE_TRANSMIT_LAST_COMMAND, MODE_TRANSMIT_STATUS, STATUS_BUSY, \
-    STATUS_MESSAGE_ERROR, Behaviour, Command, build_response, response_segments
+    STATUS_MESSAGE_ERROR, Behaviour, Command, build_response, response_word_segments
 
 OK = REGS.OUT_OK
 NO_RESPONSE = REGS.OUT_NO_RESPONSE
@@ -321,8 +321,14 @@ def decode_result(row):
     }
 
 
-def response_clocks(response):
-    return sum(clocks for _, clocks in response_segments(response))
+def response_end(mid, response):
+    """The gap reference of a response whose first S is mid: the End of its
+    last word, S + 1184, or the idle line where that is later. A word cut
+    short goes idle before its End."""
+    words = response_word_segments(response)
+    last = mid - SYNC_HALF + sum(clocks for word in words[:-1] for _, clocks in word)
+    idle = last + sum(clocks for _, clocks in words[-1])
+    return max(idle, last + SYNC_HALF + END_AFTER_SYNC)
 
 
 class Model:
@@ -435,7 +441,7 @@ class Model:
             result.faulty = not silent
             return result, None
         mid = p + reply.response_time
-        end = mid - SYNC_HALF + response_clocks(response)
+        end = response_end(mid, response)
         first_sync, first_word, _ = response.words[0]
         if response.junk:
             # the broken status sync is no sync, but a data word behind it starts a response
@@ -630,7 +636,7 @@ class Model:
         response = build_response(desc.first.rt, reply, bus, 0, [], desc.first)
         sync, word, _ = response.words[0]
         mid = p2 + reply.response_time
-        return word | sync << 16, mid, mid - SYNC_HALF + response_clocks(response)
+        return word | sync << 16, mid, response_end(mid, response)
 
     @staticmethod
     def receiver_answers(desc, sender, receiver_reply):

@@ -86,7 +86,9 @@ class Reply:
 
     kind: good, mute, busy, msg_error, wrong_address, data_sync, bad_sync,
     wrong_bus, noisy or wrong_count. A late reply is a good one whose
-    response_time is beyond the timeout.
+    response_time is beyond the timeout. A noisy reply whose corruption is
+    cut goes idle cut_bits bits after the sync of its corrupt word, as a
+    sender that fails mid-word.
     """
     kind: str = "good"
     response_time: int = 400
@@ -98,6 +100,7 @@ class Reply:
     jitter_ps: int = 0
     jitter_pattern: str = None
     unsolicited: bool = False
+    cut_bits: int = 0
     # bit rate against nominal, 1.001 for a sender 0.1 % fast
     rate: float = 1.0
 
@@ -160,12 +163,15 @@ def build_response(rt, reply, bus, returned, data, cmd=None):
     words += [[DATA, data[k % len(data)] if data else 0, None] for k in range(count)]
     if reply.kind == "noisy" and reply.corrupt_word < len(words):
         words[reply.corrupt_word][2] = reply.corruption
+        if reply.corruption == "cut":
+            del words[reply.corrupt_word + 1:]
     target = 1 - bus if reply.kind == "wrong_bus" else bus
     return Response(rt, target, [tuple(w) for w in words], reply, junk=reply.kind == "bad_sync")
 
 
-def response_segments(response):
-    segments = []
+def response_word_segments(response):
+    """(level, clocks) of each word of a response, a list a word."""
+    words = []
     for k, (sync, data, corruption) in enumerate(response.words):
         options = {}
         if corruption == "parity":
@@ -174,10 +180,16 @@ def response_segments(response):
             options["manchester_error_bit"] = 7
         elif corruption == "bit_count":
             options["bits"] = 15
+        elif corruption == "cut":
+            options["cut"] = response.reply.cut_bits
         if response.junk and k == 0:
             options["sync_half"] = 40
-        segments += word_segments(data, sync, **options)
-    return segments
+        words.append(word_segments(data, sync, **options))
+    return words
+
+
+def response_segments(response):
+    return [segment for word in response_word_segments(response) for segment in word]
 
 
 @dataclass
