@@ -2,6 +2,7 @@ import random
 
 import cocotb
 
+from bus import SYNC_HALF
 from model import LOG_LATENCY, NO_RESPONSE, Policy, Settings
 from regs import REGS
 from rt import Behaviour, Reply
@@ -9,6 +10,9 @@ from scenario import Scenario
 from transfers import FRAME, make_descriptor, run, setup
 
 MUTE = Reply(kind="mute")
+
+# GAP and TIMEOUT of each round of the cut word test
+CUT_ROUNDS = ((600, 800), (200, 1400), (1000, 2000))
 
 
 def retry_deviations(scenario):
@@ -311,4 +315,74 @@ async def retry_after_late_sender_and_silent_receiver_for_short_timeouts(dut):
     retry starts within one clock of that end plus GAP."""
     errors = await short_timeout_retries(dut, "retry_after_late_sender_and_silent_receiver_for_short_timeouts",
                                          [("rt_rt", Reply(response_time=200))])
+    assert not errors, "\n".join(errors)
+
+
+def cut_reply(rng, bits, word=0):
+    """A reply whose word `word` stops `bits` bits after its sync, the status
+    sync beginning 300 to 500 clocks after P."""
+    return Reply(kind="noisy", corruption="cut", corrupt_word=word, cut_bits=bits,
+                 response_time=SYNC_HALF + rng.randrange(300, 501))
+
+
+def clocks_after_idle(bench):
+    """(start, clocks since the receive pins last went idle after a response)
+    of every start that follows a response."""
+    own = {item.start_ps for monitor in bench.pins for item in monitor.transmissions}
+    ends = sorted(bench.timebase.cycle(item.end_ps + bench.xcvr_delay_ps) for monitor in bench.lines
+                  for item in monitor.transmissions if item.start_ps not in own)
+    found = []
+    for _, start, _ in bench.starts():
+        before = [end for end in ends if end <= start]
+        if before:
+            found.append((start, start - before[-1]))
+    return found
+
+
+@cocotb.test()
+async def gap_after_a_response_cut_short(dut):
+    """RT-BC of 4 whose status, or last data word, stops 0 to 16 bits after its sync, retried under the
+    no-response and format triggers, and a message waiting behind one that is not retried. Every start comes
+    GAP after the cut word's End, S + 1184, and never less than GAP after the receive pins go idle."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    name = "gap_after_a_response_cut_short"
+    bench, scenario = await setup(dut, name)
+    errors = []
+    data_bits = rng.sample(range(17), 2 * len(CUT_ROUNDS))
+    for round_number, (gap, timeout) in enumerate(CUT_ROUNDS):
+        if round_number:
+            scenario = await next_round(bench, f"{name}_{gap}")
+        settings = scenario.settings
+        settings.gap, settings.timeout = gap, timeout
+        settings.policies[0] = Policy(1, round_number == 1, no_response=True, format=True)
+        good = Reply(response_time=rng.randrange(300, 600))
+
+        # a message with no retry and one waiting behind it, then the retried ones
+        leader, follower = 1, 2
+        bus = round_number & 1
+        scenario.behave(leader, Behaviour(good, sequence=[cut_reply(rng, rng.randrange(17), (0, 4)[bus])]))
+        scenario.add(leader, make_descriptor(scenario, rng, "rt_bc", leader, bus, words=4))
+        scenario.descriptors[leader].policy = 1
+        scenario.behave(follower, Behaviour(good))
+        scenario.add(follower, make_descriptor(scenario, rng, "bc_rt", follower, 1 - bus, words=2))
+        cases = [(bits, 0) for bits in range(round_number, 17, len(CUT_ROUNDS))]
+        cases += [(bits, 4) for bits in data_bits[2 * round_number:2 * round_number + 2]]
+        order = [leader, follower]
+        for index, (bits, word) in enumerate(cases, start=3):
+            scenario.behave(index, Behaviour(good, sequence=[cut_reply(rng, bits, word)]))
+            scenario.add(index, make_descriptor(scenario, rng, "rt_bc", index, index & 1, words=4))
+            order.append(index)
+            dut._log.info(f"GAP {gap}: descriptor {index}, word {word} cut {bits} bits after its sync")
+
+        def behind(scenario):
+            entries = scenario.lists[0]
+            entries[1] = (follower, entries[0][1] + 1)
+
+        await run(scenario, order, check=False, spare=1000, arrange=behind)
+        distances = clocks_after_idle(bench)
+        dut._log.info(f"GAP {gap}: clocks from idle receive pins to each start {[d for _, d in distances]}")
+        for start, distance in distances:
+            scenario.checker.expect(distance >= gap, f"start at {start} {distance} clocks after the receive pins"
+                                                     f" went idle")
+        errors += [f"GAP {gap}: {error}" for error in scenario.checker.errors]
     assert not errors, "\n".join(errors)

@@ -71,9 +71,12 @@ async def setup(dut, name, frame=FRAME, **settings):
     return bench, scenario
 
 
-async def run(scenario, indices, buffers=True, health=True, spare=3000, check=True, during=None):
-    """Lay out, run and check; `during` is awaited once the ticks are known."""
+async def run(scenario, indices, buffers=True, health=True, spare=3000, check=True, during=None, arrange=None):
+    """Lay out, run and check; `arrange` may move entries once they are laid
+    out, and `during` is awaited once the ticks are known."""
     frames = scenario.layout(indices, spare)
+    if arrange is not None:
+        arrange(scenario)
     await scenario.load()
     await scenario.begin(frames)
     if during is not None:
