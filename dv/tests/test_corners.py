@@ -4,7 +4,8 @@ from collections import Counter
 import cocotb
 from cocotb.handle import Force, Release
 
-from bus import PERIOD_PS
+from bus import PERIOD_PS, SYNC_HALF
+from frames import check_run, finish, inject_status, open_scenario, plain
 from model import NO_RESPONSE, TX_FAULT, Descriptor, Policy, Settings, decode_result
 from model_corners import CornerScenario
 from regs import REGS
@@ -473,3 +474,35 @@ async def busy_and_message_error_on_every_transfer_type(dut):
             order.append(index)
         replies.apply(scenario, Behaviour, GOOD)
         await run(scenario, order)
+
+
+# start holds
+
+
+@cocotb.test()
+async def start_held_by_a_status_behind_short_pulses(dut):
+    """Three pulses of 24 to 40 clocks, the last one low, run straight into the sync of a status word that no
+    attempt asked for, on the bus of a scheduled start and on the other. The sync's first edge reaches the pins
+    170 clocks before the start, which must wait until GAP after the word's End."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    offset, lead = 6000, 170
+    buses = (1, 0, 1, 0)
+    bench, scenario = await open_scenario(dut, "start_held_by_a_status_behind_short_pulses", minor_period=16_000,
+                                          minor_count=1)
+    scenario.behave(5, Behaviour(GOOD))
+    scenario.behave(29, Behaviour(MUTE))
+    scenario.add(1, plain(scenario, 5, 2))
+    scenario.schedule(0, 1, offset)
+    await scenario.load()
+    await scenario.begin(len(buses))
+    unasked = []
+    for t0, bus in zip(scenario.ticks, buses):
+        onset = t0 + offset - lead
+        lengths = [rng.randrange(24, 41) for _ in range(3)]
+        bench.pulses(bus, onset, lengths)
+        mid = onset + SYNC_HALF
+        unasked.append((mid, inject_status(bench, 29, bus, mid), bus))
+        dut._log.info(f"frame at {t0}: pulses of {lengths} clocks into a status on bus {'AB'[bus]}")
+    await finish(scenario)
+    await check_run(scenario, unasked=unasked)
+    scenario.checker.check()
