@@ -59,12 +59,18 @@ class AxiLite:
         self.engine = {name: getattr(dut, "host_" + name) for name in (
             "timeout", "write_go", "write_done", "write_skew", "write_data_second", "write_delay", "write_end",
             "write_resp", "write_time", "read_go", "read_done", "read_delay", "read_end", "read_resp",
-            "read_data")}
+            "read_data", "reset_drop")}
         self.engine["timeout"].value = timeout
+        self.engine["reset_drop"].value = 0
         self.write_lock = Lock()
         self.read_lock = Lock()
         self.last_write_time = None
         self.errors = []
+
+    def drop_valids_at_reset(self, on=True):
+        """From now on the testbench top drops AWVALID, WVALID and ARVALID
+        as rst_n falls, as an AXI4 manager may."""
+        self.engine["reset_drop"].value = int(on)
 
     def idle(self):
         for name in ("awvalid", "wvalid", "bready", "arvalid", "rready"):

@@ -198,3 +198,79 @@ async def access_in_first_cycle_after_reset(dut):
         await bench.wait_clear()
     checker.equal(await bench.host.reg_read(REGS.CTRL), 0, "CTRL after a refused ENABLE")
     checker.check()
+
+
+def present(port, write, address, data=0):
+    """Raise the valids of one write or read in this cycle."""
+    if write:
+        port["awaddr"].value = address
+        port["wdata"].value = data
+        port["wstrb"].value = 0xF
+        port["awvalid"].value = 1
+        port["wvalid"].value = 1
+    else:
+        port["araddr"].value = address
+        port["arvalid"].value = 1
+
+
+@cocotb.test()
+async def valids_dropped_as_reset_falls(dut):
+    """Reads of ID and then writes of GAP posted back to back with their responses held back. rst_ni falls for
+    1 to 4 clocks while a transfer is presented and not yet ready, and the master drops its valids as it
+    falls. No assertion fires, no held response comes, and an access presented in the first cycle after
+    reset is taken in the second and served."""
+    bench, scenario = await setup(dut, "valids_dropped_as_reset_falls")
+    dut = bench.dut
+    checker = scenario.checker
+    port = bench.axi.port
+    bench.axi.drop_valids_at_reset()
+    for write in (False, True):
+        kind = "write" if write else "read"
+        channel = "aw" if write else "ar"
+        taken = getattr(dut, f"host_{channel}_taken")
+        responses = getattr(dut, "host_b_taken" if write else "host_r_taken")
+        for low in range(1, 5):
+            lead = 1 + low % 2
+            what = f"{kind}, rst_ni low {low} clocks"
+
+            # the first transfer is taken and its response held, the second stands behind it
+            await RisingEdge(dut.clk)
+            count = int(taken.value)
+            answered = int(responses.value)
+            port["bready"].value = 0
+            port["rready"].value = 0
+            present(port, write, REGS.GAP if write else REGS.ID, 500)
+            await First(ValueChange(taken), Timer(64 * PERIOD_PS, "step"))
+            checker.expect(int(taken.value) == count + 1, f"{what}: the first transfer was not taken")
+            await bench.cycles(lead)
+            await Timer(5, "ns")
+            checker.expect(int(port[channel + "valid"].value) == 1 and int(port[channel + "ready"].value) == 0,
+                           f"{what}: no transfer stands unready {lead} cycles after the first was presented")
+            dut.rst_n.value = 0
+            await ReadOnly()
+            checker.equal(int(port[channel + "valid"].value), 0, f"{what}: {channel}valid as rst_ni fell")
+            await bench.cycles(low)
+            dut.rst_n.value = 1
+            port["bready"].value = 1
+            port["rready"].value = 1
+            leave = bench.now() + 2
+
+            # an access in the first cycle after reset
+            await bench.timebase.wait_until(leave - 1, PERIOD_PS // 2)
+            await RisingEdge(dut.clk)
+            present(port, write, REGS.GAP if write else REGS.ID, 300)
+            written, fetched = await bench.axi.take(write=write, read=not write)
+            await RisingEdge(dut.clk)
+            checker.equal(int(getattr(dut, f"host_{channel}_cycle").value) - leave, 1,
+                          f"{what}: cycles from the end of reset to the handshake of the first access")
+            checker.equal(int(responses.value) - answered, 1, f"{what}: responses since the first transfer")
+            if write:
+                checker.equal(written, (0, OKAY), f"{what}: end code and response of the write after reset")
+                checker.equal(await bench.host.reg_read(REGS.GAP), 300, f"{what}: GAP after the write")
+            else:
+                checker.equal(fetched[:2], (0, OKAY), f"{what}: end code and response of the read after reset")
+                if fetched[0] == 0:
+                    checker.equal(int(fetched[2]), REGS.ID_VALUE, f"{what}: ID read after reset")
+            bench.axi.idle()
+            await bench.wait_clear()
+    checker.check()
