@@ -66,3 +66,9 @@ class Regs:
 
 
 REGS = Regs()
+
+# the released version, major in VERSION bits 15:8 and minor in bits 7:0,
+# which the header must give too
+VERSION_MAJOR = 1
+VERSION_MINOR = 1
+VERSION_VALUE = VERSION_MAJOR << 8 | VERSION_MINOR

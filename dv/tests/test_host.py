@@ -8,7 +8,7 @@ from frames import (begin_ticks, check_run, finish, good_rts, open_scenario, pla
 from model import Descriptor, decode_result
 from model_host import LogRing, Published, sent_versions
 from monitors import LogEntry, LogReader, read_counters
-from regs import REGS
+from regs import REGS, VERSION_MAJOR, VERSION_MINOR, VERSION_VALUE
 from rt import Behaviour, Reply, command
 from scenario import LOG_BASE
 from transfers import make_descriptor
@@ -16,7 +16,7 @@ from transfers import make_descriptor
 # name, reset value, access, bits that hold a value
 REGISTERS = [
     ("ID", REGS.ID_VALUE, "RO", 0),
-    ("VERSION", REGS.VERSION_VALUE, "RO", 0),
+    ("VERSION", VERSION_VALUE, "RO", 0),
     ("CTRL", 0, "RW", 0x3),
     ("STATUS", 0, "RO", 0),
     ("COMMAND", 0, "WO", 0),
@@ -117,6 +117,20 @@ async def register_reset_values_and_access(dut):
         await host.reg_write(offset(name), data)
         checker.equal(await host.reg_read(REGS.LOG_RD_INDEX), 0, f"LOG_RD_INDEX after a write of {name}")
         checker.equal(await host.reg_read(REGS.LOG_WR_INDEX), 0, f"LOG_WR_INDEX after a write of {name}")
+    checker.check()
+
+
+@cocotb.test()
+async def version_gives_the_released_version(dut):
+    """VERSION holds the major version in bits 15:8, the minor in bits 7:0 and zero above, and the register
+    header gives the same value."""
+    bench, scenario = await open_scenario(dut, "version_gives_the_released_version")
+    checker = scenario.checker
+    version = await scenario.host.reg_read(REGS.VERSION)
+    checker.equal(version >> 16, 0, "VERSION bits 31:16")
+    checker.equal(version >> 8 & 0xFF, VERSION_MAJOR, "VERSION major, bits 15:8")
+    checker.equal(version & 0xFF, VERSION_MINOR, "VERSION minor, bits 7:0")
+    checker.equal(REGS.VERSION_VALUE, VERSION_VALUE, "EP_BC_VERSION_VALUE of the register header")
     checker.check()
 
 

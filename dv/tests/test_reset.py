@@ -6,13 +6,13 @@ from cocotb.triggers import First, ReadOnly, RisingEdge, Timer, ValueChange
 from axi import OKAY, SLVERR
 from bus import PERIOD_PS, now_ps
 from model import Settings
-from regs import REGS
+from regs import REGS, VERSION_VALUE
 from rt import Behaviour, Reply
 from scenario import Scenario
 from transfers import FRAME, make_descriptor, run, setup
 
 RESET_VALUES = {
-    "ID": REGS.ID_VALUE, "VERSION": REGS.VERSION_VALUE, "CTRL": 0, "STATUS": None, "START_TIME_LO": 0,
+    "ID": REGS.ID_VALUE, "VERSION": VERSION_VALUE, "CTRL": 0, "STATUS": None, "START_TIME_LO": 0,
     "START_TIME_HI": 0, "MINOR_PERIOD": 64000, "MINOR_COUNT": 1, "GAP": 128, "TIMEOUT": 896,
     "RESP_WINDOW": 256 | 768 << 16, "FAILSAFE": 46080, "HEALTH_CFG": 3 | 4 << 8, "LOG_BASE": 0x3C00,
     "LOG_SIZE": 4, "LOG_WR_INDEX": 0, "LOG_RD_INDEX": 0, "LOG_OVERFLOW": 0, "CNT_COMPLETED": 0, "CNT_FAILED": 0,

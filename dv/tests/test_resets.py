@@ -9,7 +9,7 @@ from bus import PERIOD_PS, now_ps
 from model import Policy, Settings
 from model_corners import CornerScenario
 from monitors import check_ends, check_late_starts, check_one_transmitter, read_counters, schedule_entries
-from regs import REGS
+from regs import REGS, VERSION_VALUE
 from rt import Behaviour, Reply
 from scenario import LIST_BASE
 from transfers import make_descriptor, run, setup
@@ -22,7 +22,7 @@ TARGET_OFFSET = 30_000
 CLEAR_LIMIT = 256
 
 RESET_VALUES = {
-    "ID": REGS.ID_VALUE, "VERSION": REGS.VERSION_VALUE, "CTRL": 0, "STATUS": 0, "COMMAND": 0,
+    "ID": REGS.ID_VALUE, "VERSION": VERSION_VALUE, "CTRL": 0, "STATUS": 0, "COMMAND": 0,
     "START_TIME_LO": 0, "START_TIME_HI": 0, "MINOR_PERIOD": 64000, "MINOR_COUNT": 1, "GAP": 128,
     "TIMEOUT": 896, "RESP_WINDOW": 256 | 768 << 16, "FAILSAFE": 46080, "HEALTH_CFG": 3 | 4 << 8,
     "LOG_BASE": 0x3C00, "LOG_SIZE": 4, "LOG_WR_INDEX": 0, "LOG_RD_INDEX": 0, "LOG_OVERFLOW": 0,
