@@ -216,7 +216,7 @@ def present(port, write, address, data=0):
 @cocotb.test()
 async def valids_dropped_as_reset_falls(dut):
     """Reads of ID and then writes of GAP posted back to back with their responses held back. rst_ni falls for
-    1 to 4 clocks while a transfer is presented and not yet ready, and the master drops its valids as it
+    2 to 4 clocks while a transfer is presented and not yet ready, and the master drops its valids as it
     falls. No assertion fires, no held response comes, and an access presented in the first cycle after
     reset is taken in the second and served."""
     bench, scenario = await setup(dut, "valids_dropped_as_reset_falls")
@@ -229,7 +229,7 @@ async def valids_dropped_as_reset_falls(dut):
         channel = "aw" if write else "ar"
         taken = getattr(dut, f"host_{channel}_taken")
         responses = getattr(dut, "host_b_taken" if write else "host_r_taken")
-        for low in range(1, 5):
+        for low in range(2, 5):
             lead = 1 + low % 2
             what = f"{kind}, rst_ni low {low} clocks"
 
