@@ -9,7 +9,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
-from dec_ref import (CONFIRM_DELAY, DECISION_CLOCKS, END_DELAY, INPUT_LATENCY,
+from dec_ref import (CONFIRM_DELAY, DECISION_CLOCKS, END_DELAY, INPUT_LATENCY, LEVEL_MAX,
                      RESPONSE_END_CLOCKS, SYNC_HALF_MIN, WORD_END, Clock, Reference)
 from line import CLOCK_PS, Line
 
@@ -276,13 +276,13 @@ class DecoderBench:
         return "parity error" if last.parity else "valid word"
 
     def _check_hold(self, reference, report, malformed_release):
-        """Each onset holds starts from at most INPUT_LATENCY clocks later. A
-        response confirmed within the decision time keeps the hold until it
-        ends, otherwise the hold drops by the decision time and rises again
-        at the confirmation."""
-        holds = self._intervals(self.hold)
+        """Each onset holds starts from at most INPUT_LATENCY clocks later,
+        for the decision time and then until the level on the line has ended
+        or the sync it began is decided. A confirmed sync holds until its
+        response ends, and a word cut short holds until its end pulse."""
+        required = []
+        optional = []
         receiving = self._intervals(self.receiving)
-        used_holds = set()
         used_receiving = set()
 
         def take(intervals, used, low, high):
@@ -294,44 +294,57 @@ class DecoderBench:
 
         for activity in reference.activities:
             onset = activity.onset
-            first = take(holds, used_holds, onset, onset + INPUT_LATENCY)
-            if first is None:
-                report.add("other_errors", f"no hold within {INPUT_LATENCY} clocks of onset {onset:#x}")
-                continue
-            response_hold = None
-            confirm = None
-            if activity.synced:
-                confirm = activity.first_mid_sync
-                if confirm + CONFIRM_DELAY <= onset + DECISION_CLOCKS:
-                    response_hold = first
-                else:
-                    response_hold = take(holds, used_holds, confirm + SYNC_HALF_MIN,
-                                         confirm + CONFIRM_DELAY)
-                    if response_hold is None:
-                        report.add("other_errors", f"no hold at the confirmation of {confirm:#x}")
-            if response_hold is not first and (first[1] is None or
-                                                first[1] > onset + DECISION_CLOCKS):
-                report.add("other_errors", f"activity at {onset:#x} held starts past the decision time")
-            if response_hold is None:
+            optional.append((onset, onset + INPUT_LATENCY))
+            decision_end = onset + DECISION_CLOCKS
+            if activity.hold_end is not None:
+                low, high = activity.hold_end
+            elif activity.idle is not None and activity.idle + RESPONSE_END_CLOCKS <= decision_end:
+                low = high = activity.idle + RESPONSE_END_CLOCKS
+            else:
+                # a level of the activity past the decision time, not computed here
+                low = decision_end
+                high = decision_end + LEVEL_MAX + INPUT_LATENCY + 2
+                if activity.idle is not None:
+                    high = min(high, activity.idle + RESPONSE_END_CLOCKS)
+            if not activity.synced or activity.continuous is not True:
+                required.append((onset + INPUT_LATENCY, low - 1))
+                optional.append((low - 1, high + 1))
+            if not activity.synced:
                 continue
 
-            fall = response_hold[1]
+            confirm = activity.first_mid_sync
+            if activity.continuous is None:
+                optional.append((low - 1, confirm + CONFIRM_DELAY))
+            elif activity.continuous:
+                required.append((onset + INPUT_LATENCY, confirm + CONFIRM_DELAY))
+            else:
+                optional.append((confirm + SYNC_HALF_MIN, confirm + CONFIRM_DELAY))
             release = activity.idle + RESPONSE_END_CLOCKS
+            if activity.last_tag is not None:
+                release = max(release, activity.last_tag + WORD_END + END_DELAY)
             kind = self._last_word_kind(reference, activity)
             checked = malformed_release or kind not in ("short word", "long word")
-            if checked and (fall is None or abs(fall - release) > 1):
-                when = "never" if fall is None else f"{fall - activity.idle:+d} clocks from idle"
-                report.add("other_errors", f"hold of the response at {onset:#x} ending in a "
-                                           f"{kind} fell {when}, {RESPONSE_END_CLOCKS} expected")
+            if checked:
+                required.append((confirm + CONFIRM_DELAY, release - 1))
+                optional.append((release - 1, release + 1))
+            else:
+                early = min(release, activity.idle + RESPONSE_END_CLOCKS)
+                required.append((confirm + CONFIRM_DELAY, early - 2))
+                optional.append((early - 2, release + 2))
+
             found = take(receiving, used_receiving, confirm + SYNC_HALF_MIN, confirm + CONFIRM_DELAY)
+            idle_end = activity.idle + RESPONSE_END_CLOCKS
             if found is None:
                 report.add("other_errors", f"receiving not raised at the confirmation of {confirm:#x}")
-            elif checked and found[1] != fall:
-                report.add("other_errors", f"receiving of {confirm:#x} ended at {found[1]}, hold at {fall}")
+            elif checked and (found[1] is None or abs(found[1] - idle_end) > 1):
+                report.add("other_errors", f"receiving of {confirm:#x} ended at {found[1]}, "
+                                           f"{RESPONSE_END_CLOCKS} clocks after idle expected")
 
-        for index, interval in enumerate(holds):
-            if index not in used_holds:
-                report.add("other_errors", f"hold without an onset: {interval}")
+        held = [(rise, fall if fall is not None else rise + 10**9) for rise, fall in self._intervals(self.hold)]
+        for low, high in _subtract(_union(required), _union(held + optional)):
+            report.add("other_errors", f"no hold from {low:#x} to {high:#x}")
+        for low, high in _subtract(_union(held), _union(required + optional)):
+            report.add("other_errors", f"hold from {low:#x} to {high:#x} without a reason")
         for index, interval in enumerate(receiving):
             if index not in used_receiving:
                 report.add("other_errors", f"receiving without a response: {interval}")
@@ -346,6 +359,34 @@ class DecoderBench:
                                   ("end", ends - base_ends, self.ends)):
             if count != len(seen):
                 report.add("other_errors", f"{count} {name} pulses, {len(seen)} seen as separate pulses")
+
+
+def _union(intervals):
+    """Half-open cycle intervals merged into sorted disjoint ones."""
+    merged = []
+    for low, high in sorted(interval for interval in intervals if interval[1] > interval[0]):
+        if merged and low <= merged[-1][1]:
+            merged[-1][1] = max(merged[-1][1], high)
+        else:
+            merged.append([low, high])
+    return [tuple(interval) for interval in merged]
+
+
+def _subtract(intervals, removed):
+    """Parts of sorted disjoint intervals outside other sorted disjoint ones."""
+    left = []
+    for low, high in intervals:
+        for cut_low, cut_high in removed:
+            if cut_high <= low or cut_low >= high:
+                continue
+            if cut_low > low:
+                left.append((low, cut_low))
+            low = max(low, cut_high)
+            if low >= high:
+                break
+        if low < high:
+            left.append((low, high))
+    return left
 
 
 def outcome_text(report):

@@ -17,6 +17,8 @@ SYNC_HALF_MIN = 76
 BLANK_TAIL = 64
 DECISION_CLOCKS = 193
 RESPONSE_END_CLOCKS = 19
+# a level longer than the longest sync half with the largest crossing lag
+LEVEL_MAX = 123
 WORD_END = 1184
 BIT_START = 96
 
@@ -52,6 +54,12 @@ class Activity:
     idle: int | None
     synced: bool
     first_mid_sync: int | None
+    # the first sync is decided under the onset's hold: True, False or either
+    continuous: bool | None = True
+    # earliest and latest cycle at which the onset's hold ends when it is not
+    # continuous, or None where only the decision time bounds it
+    hold_end: tuple | None = None
+    last_tag: int | None = None
 
 
 class Clock:
@@ -194,17 +202,68 @@ class Reference:
                 mid_sync, contiguous = following, 1
             else:
                 mid_sync, contiguous = self._first_sync(self._index(position)), 0
+        first_index = index
         index = self._index(position)
         while index < len(self.runs) and self.runs[index][1] != IDLE:
             index += 1
         idle = self.runs[index][0] if index < len(self.runs) else None
+        continuous, hold_end = self._decision(first_index, onset, first_mid_sync, idle)
         self.activities.append(Activity(
             onset=self.clock.cycle(onset),
             idle=None if idle is None else self.clock.cycle(idle),
             synced=first_mid_sync is not None,
             first_mid_sync=None if first_mid_sync is None else self.clock.cycle(first_mid_sync),
+            continuous=continuous,
+            hold_end=hold_end,
+            last_tag=self.words[-1].tag if first_mid_sync is not None else None,
         ))
         return index
+
+    def _decision(self, index, onset, first_mid_sync, idle):
+        """Whether the onset's hold lasts until the first sync is confirmed,
+        and when it ends otherwise. The hold lasts the decision time and then
+        until the level the decoder then sees has ended, or the sync it began
+        is decided. That level is judged with a margin either way."""
+        outcomes = {self._held_level(index, onset + DECISION_CLOCKS - 1 - INPUT_LATENCY + shift,
+                                     first_mid_sync, idle) for shift in (-2, 2)}
+        ends = [end for end in outcomes if end is not None]
+        if not ends:
+            return True, None
+        low = min(ends) - 2
+        high = max(ends) + 2
+        return (False if len(ends) == len(outcomes) else None), (low, high)
+
+    def _held_level(self, index, time, first_mid_sync, idle):
+        """Cycle at which the hold ends for the level on the line at a pin
+        time, or None when that level begins the first sync or comes after it."""
+        if idle is not None and idle <= time:
+            return self.clock.cycle(idle) + RESPONSE_END_CLOCKS
+        position = self._index(time)
+        start, level = self.runs[position]
+        length = self._length(position)
+        if first_mid_sync is not None:
+            if first_mid_sync <= time:
+                return None
+            sync_first = self._index(first_mid_sync) - 1
+            if position == sync_first and length <= LEVEL_MAX:
+                return None
+        if level == IDLE:
+            return self.clock.cycle(start) + RESPONSE_END_CLOCKS
+        if length > LEVEL_MAX:
+            return max(self.clock.cycle(start) + LEVEL_MAX + INPUT_LATENCY + 2,
+                       self.clock.cycle(self.runs[index][0]) + DECISION_CLOCKS)
+        end = start + length
+        following = self.runs[position + 1][1]
+        if following == IDLE:
+            return self.clock.cycle(end) + RESPONSE_END_CLOCKS
+        if length >= SYNC_HALF_MIN:
+            # a sync half found, whose second half fails
+            second_end = end + self._length(position + 1)
+            after = self.runs[position + 2][1] if position + 2 < len(self.runs) else IDLE
+            if after == IDLE:
+                return self.clock.cycle(second_end) + RESPONSE_END_CLOCKS
+            return self.clock.cycle(second_end) + INPUT_LATENCY + 1
+        return self.clock.cycle(end) + INPUT_LATENCY + 1
 
     def _contiguous_sync(self, mid_sync, slots):
         first = slots[END_SLOT]

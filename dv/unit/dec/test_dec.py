@@ -7,7 +7,8 @@ from cocotb.triggers import FallingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from dec_bench import DecoderBench, log_report
-from line import CLOCK_PS, HALF_BIT, HIGH, IDLE, LOW, Line, Word, manchester_fits
+from dec_ref import END_DELAY, RESPONSE_END_CLOCKS, WORD_END
+from line import CLOCK_PS, HALF_BIT, HIGH, IDLE, LOW, Line, Word, manchester_fits, off_edge
 
 JITTER_PS = 120_000
 
@@ -193,16 +194,43 @@ async def combined_errors(dut):
 
 @cocotb.test()
 async def hold_after_short_word(dut):
-    """A response ending in a short word ends when the line goes idle, so the
-    hold drops 19 clocks later."""
+    """A response ending in a word cut after 0 to 16 bits ends when the line
+    goes idle, and the hold lasts until that word's end pulse at S + 1186,
+    the gap reference, which comes later."""
     bench, rng = await start(dut)
     line = bench.line()
-    for _ in range(16):
+    for index in range(34):
         line.idle(gap(rng))
         words = response_words(rng, rng.randint(1, 3))
-        words[-1].bits = rng.randint(1, 16)
+        words[-1].bits = index % 17
         line.response(words)
     await run(bench, line, "hold after a short word")
+
+
+@cocotb.test()
+async def hold_after_cut_in_last_bits(dut):
+    """A word cut anywhere in its last data bit or its parity bit holds starts
+    until its end pulse, also where the decoder has already taken the parity
+    bit when the line goes idle."""
+    bench, rng = await start(dut)
+    for cut in range(1, 96, 3):
+        line = bench.line()
+        line.response([random_word(rng)])
+        cut_ps = line.now - round((cut + rng.random()) * CLOCK_PS)
+        line.transitions = [change for change in line.transitions if change[0] < cut_ps]
+        line.transitions.append([cut_ps, IDLE])
+        line.idle(1600)
+        bench.clear()
+        await bench.drive(line)
+        idle = bench.clock.cycle(bench.clock.clocks(off_edge(cut_ps)))
+        assert len(bench.syncs) == 1 and len(bench.words) == 1, f"cut {cut}: one word expected"
+        end = bench.syncs[0]["tag"] + WORD_END + END_DELAY
+        assert bench.ends == [end], f"cut {cut}: end pulses {bench.ends}, {end} expected"
+        holds = bench._intervals(bench.hold)
+        release = max(end, idle + RESPONSE_END_CLOCKS)
+        assert len(holds) == 1 and holds[0][1] is not None and abs(holds[0][1] - release) <= 1, (
+            f"cut {cut} clocks before the word end: hold {holds}, end pulse at {end}, "
+            f"line idle at {idle}")
 
 
 @cocotb.test()
@@ -247,8 +275,9 @@ async def glitches(dut):
 
 @cocotb.test()
 async def noise_bursts(dut):
-    """Bursts that form no sync give no word and hold starts for at most the
-    decision time, and a word after the burst decodes."""
+    """Bursts that form no sync give no word and hold starts until the line
+    goes idle, or past the decision time until the level then on the line
+    ends, and a word after the burst decodes."""
     bench, rng = await start(dut)
     line = bench.line()
     for _ in range(30):
@@ -258,6 +287,35 @@ async def noise_bursts(dut):
         line.idle(gap(rng, 100, 400))
         line.response(response_words(rng, rng.randint(1, 3)))
     await run(bench, line, "noise bursts")
+
+
+@cocotb.test()
+async def short_burst_held_until_idle(dut):
+    """A burst of 3 to 5 pulses of 28 to 36 clocks goes idle within the
+    decision time, and the hold lasts until 19 clocks after that."""
+    bench, rng = await start(dut)
+    line = bench.line()
+    for _ in range(40):
+        line.idle(gap(rng))
+        widths = [rng.uniform(28, 36) for _ in range(rng.randint(3, 5))]
+        line.pulses(widths, rng.choice([HIGH, LOW]))
+    line.idle(400)
+    await run(bench, line, "short burst held until idle")
+
+
+@cocotb.test()
+async def sync_after_short_burst_held(dut):
+    """Three pulses of 24 to 40 clocks, the last one low, run straight into a
+    status word's command sync. The sync begins within the decision time, so
+    the hold lasts from the first pulse until the response ends."""
+    bench, rng = await start(dut)
+    line = bench.line()
+    for _ in range(30):
+        line.idle(gap(rng))
+        line.pulses([rng.uniform(24, 40) for _ in range(3)], LOW, end_idle=False)
+        line.response(response_words(rng, rng.randint(1, 3)))
+    line.idle(300)
+    await run(bench, line, "sync after a short burst")
 
 
 @cocotb.test()
@@ -342,8 +400,9 @@ async def word_after_reset(dut):
 
 @cocotb.test()
 async def noise_into_response(dut):
-    """A noise burst that runs straight into a response: the decision hold
-    drops, and the response's sync is confirmed and held until it ends."""
+    """A noise burst that runs straight into a response. A sync that begins
+    within the decision time is held from the onset until the response ends,
+    and a later one from its confirmation."""
     bench, rng = await start(dut)
     line = bench.line()
     for _ in range(20):

@@ -34,8 +34,6 @@ module ep_mnch_dec
   // decision hold: a sync half lasts at most 111 clocks with full jitter
   localparam int unsigned JitterHalfMaxClks = 111;
   localparam int unsigned DecisionClks = DecConfirmDelay + JitterHalfMaxClks;
-  localparam int unsigned HuntConfirmClks = 2 * ConfirmClks;
-  localparam int unsigned CrossingConfirmClks = ConfirmClks - MaxCrossingLag;
 
   // half-bit slots, numbered from the start of the sync
   localparam int unsigned WordSlots = WordClks / HalfBitClks;
@@ -45,7 +43,7 @@ module ep_mnch_dec
   localparam int unsigned SecondW = $clog2(ConfirmClks + 1);
   localparam int unsigned LevelW = $clog2(FirstHalfMaxClks + MaxCrossingLag + 1);
   localparam int unsigned DecideW = $clog2(DecisionClks);
-  localparam int unsigned ReleaseW = $clog2(DecisionClks + (1 << LevelW));
+  localparam logic [LevelW-1:0] LevelMaxClks = LevelW'(FirstHalfMaxClks + MaxCrossingLag);
   localparam int unsigned DataBits = 16;
   localparam int unsigned BitIndexW = $clog2(DataBits + 1);
   localparam int unsigned DataIndexW = $clog2(DataBits);
@@ -216,8 +214,7 @@ module ep_mnch_dec
   logic overrun;
   logic listen;
   logic decision_over;
-  logic [ReleaseW-1:0] hunt_margin;
-  logic [ReleaseW-1:0] second_margin;
+  logic overtime;
 
   // an activity starts at the first bus level after an idle line, after
   // reset or after blanking
@@ -264,7 +261,7 @@ module ep_mnch_dec
     receiving_d = receiving_q;
     quiet_d = quiet_q;
     second_d = (second_q == '1) ? second_q : second_q + SecondW'(1);
-    decide_d = (decide_q == '0) ? decide_q : decide_q - DecideW'(1);
+    decide_d = (decide_q <= DecideW'(1)) ? decide_q : decide_q - DecideW'(1);
     grid_follow = 1'b0;
     sync_pinned = 1'b0;
     sync_found = 1'b0;
@@ -375,16 +372,12 @@ module ep_mnch_dec
       end
     end
 
-    // the decision hold ends once no sync can be confirmed within it; a
-    // confirmation is at least two halves after the start of the current
-    // level, and one half less the largest crossing lag after this cycle
-    if (!receiving_q && !quiet_q) begin
-      if (state_q == ST_SECOND) begin
-        decision_over = decision_over || (second_margin < ReleaseW'(ConfirmClks));
-      end else if (state_q == ST_LISTEN) begin
-        decision_over = decision_over || (decide_q < DecideW'(CrossingConfirmClks))
-                || (hunt_margin < ReleaseW'(HuntConfirmClks));
-      end
+    // past its time the decision hold stays at its last count until the
+    // level then on the line has ended, or the sync it began has been
+    // confirmed or has failed, because that level may be a sync's first half
+    if (overtime) begin
+      decision_over = decision_over || (line_change && !sync_found)
+              || (level_clks_q > LevelMaxClks);
     end
     if (decision_over) begin
       decide_d = '0;
@@ -409,8 +402,7 @@ module ep_mnch_dec
   end
 
   assign mid_sync = sync_pinned || sync_found;
-  assign hunt_margin = ReleaseW'(level_clks_q) + ReleaseW'(decide_q);
-  assign second_margin = ReleaseW'(second_q) + ReleaseW'(decide_q);
+  assign overtime = !receiving_q && !quiet_q && (decide_q == DecideW'(1));
 
   // half-bit grid, held crossing and majority
   ep_mnch_dec_grid #(
@@ -549,7 +541,9 @@ module ep_mnch_dec
   assign word_valid_o = word_valid_q && !blanked;
   assign word_o = word_q;
   assign receiving_o = receiving_q && !blanked;
-  assign hold_o = !blanked && (receiving_q || (decide_q != '0) || onset);
+  // a word cut short by an idle line keeps the hold until its end pulse,
+  // which restarts the gap timers, so no start comes before its end
+  assign hold_o = !blanked && (receiving_q || (decide_q != '0) || onset || (end_count_q != '0));
   assign end_o = end_q && !blanked;
 
 `ifndef SYNTHESIS
@@ -561,6 +555,8 @@ module ep_mnch_dec
   logic owed_q;
   logic [OwedW-1:0] owed_clks_q;
   chip_time_t end_tag_q;
+  logic end_owed_q;
+  logic level_ended_q;
 
   // the tag checks hold only while the chip time counts one per clock
   localparam int unsigned SteadyW = $clog2(SyncToEndClks + DecEndDelay + 1);
@@ -586,7 +582,15 @@ module ep_mnch_dec
       owed_q <= 1'b0;
       owed_clks_q <= '0;
       end_tag_q <= '0;
+      end_owed_q <= 1'b0;
+      level_ended_q <= 1'b0;
     end else begin
+      level_ended_q <= overtime && (line_change || (level_clks_q > LevelMaxClks));
+      if (sync_valid_o) begin
+        end_owed_q <= 1'b1;
+      end else if (end_o || blanked) begin
+        end_owed_q <= 1'b0;
+      end
       if (sync_valid_o) begin
         owed_q <= 1'b1;
         owed_clks_q <= '0;
@@ -612,6 +616,12 @@ module ep_mnch_dec
       end_o && (steady_clks_q > SteadyW'(SyncToEndClks + DecEndDelay - 1)) |-> time_i - end_tag_q == TimeW'(SyncToEndClks + DecEndDelay),
       clk_i, checked)
   `EP_ASSERT(HoldWhileReceiving_A, receiving_o |-> hold_o, clk_i, checked)
+
+  // the hold ends on an idle line, with the end pulse of a word cut short,
+  // or after the decision time at the end of the level then on the line
+  `EP_ASSERT(HoldEndsOnLevelEnd_A, $fell(hold_o) && !blanked |-> quiet_q || end_o || level_ended_q,
+             clk_i, checked)
+  `EP_ASSERT(HoldUntilWordEnd_A, end_owed_q && !blanked |-> hold_o || end_o, clk_i, checked)
   `EP_ASSERT(ReceivingFromSync_A, receiving_o && !$past(receiving_o) |-> sync_valid_o, clk_i,
              checked)
   `EP_ASSERT(ReceivingToIdle_A, receiving_q && !receiving_d |-> line == LINE_IDLE || blanked,
@@ -641,7 +651,9 @@ module ep_mnch_dec
   `EP_COVER(SecondHalfFails_C, state_q == ST_SECOND && listen, clk_i, checked)
   `EP_COVER(FoundAfterNoise_C, sync_found && !receiving_q && (decide_q != '0), clk_i, checked)
   `EP_COVER(FoundInResponse_C, sync_found && receiving_q, clk_i, checked)
-  `EP_COVER(DecisionReleasedEarly_C, decision_over && signal && (decide_q != '0), clk_i, checked)
+  `EP_COVER(OvertimeLevelEnds_C, overtime && decision_over && signal, clk_i, checked)
+  `EP_COVER(OvertimeSync_C, overtime && sync_found, clk_i, checked)
+  `EP_COVER(CutWordHeld_C, hold_o && quiet_q && !onset && (end_count_q != '0), clk_i, checked)
   `EP_COVER(OnsetOnActiveLine_C, line_onset && signal, clk_i, checked)
   `EP_COVER(EarlyOnset_C, early_onset, clk_i, checked)
   `EP_COVER(BlankedWhileReceiving_C, receiving_q && blank_i, clk_i, checked)
