@@ -190,28 +190,55 @@ module tb_ep_rt
     rx_n[1] <= #(XcvrDelayPs * 1ps) line_b[0];
   end
 
+  // the other senders as the receive pins show them, and since when
+  logic [NumBuses-1:0] heard;
+  realtime heard_since[NumBuses];
+
+  initial begin
+    heard = '0;
+    heard_since = '{default: 0.0};
+  end
+
+  always @(bc_a or peer_a or junk_a) heard[0] <= #(XcvrDelayPs * 1ps) |(bc_a | peer_a | junk_a);
+  always @(bc_b or peer_b or junk_b) heard[1] <= #(XcvrDelayPs * 1ps) |(bc_b | peer_b | junk_b);
+
   // pin rules of the specification, counted for cocotb as well
   logic checking;
   logic [31:0] violations;
+  logic [NumBuses-1:0] tx_inh_q;
+  logic [NumBuses-1:0] start_heard;
 
   initial begin
-    checking   = 1'b0;
-    violations = '0;
+    checking    = 1'b0;
+    violations  = '0;
+    tx_inh_q    = '1;
+    start_heard = '0;
   end
 
   always @(posedge rst_n) checking <= 1'b1;
 
+  // An onset that reaches the receive pins less than the decoder's input
+  // latency (6 clocks) before a start cannot hold it, so only activity heard
+  // for longer counts against the start.
+  localparam realtime InputLatency = 6 * 15.625;
+
   for (genvar b = 0; b < NumBuses; b++) begin : g_bus
+    always @(posedge heard[b]) heard_since[b] = $realtime;
+    always @(negedge tx_inh[b]) start_heard[b] = heard[b] && ($realtime - heard_since[b] >= InputLatency);
+
     `EP_ASSERT(a_pins_known, !$isunknown({tx_inh[b], tx_p[b], tx_n[b]}), clk, checking)
     `EP_ASSERT(a_idle_pins, !tx_inh[b] || (!tx_p[b] && !tx_n[b]), clk, checking)
     `EP_ASSERT(a_driven_pins, tx_inh[b] || (tx_p[b] ^ tx_n[b]), clk, checking)
+    `EP_ASSERT(a_start_on_quiet_line, !(tx_inh_q[b] && !tx_inh[b] && start_heard[b]), clk, checking)
   end
 
   `EP_ASSERT(a_one_bus_at_a_time, tx_inh[0] || tx_inh[1], clk, checking)
   `EP_ASSERT(a_inhibit_in_reset, rst_n || (tx_inh == '1), clk, checking)
 
   always @(posedge clk) begin
-    if (checking && ((!tx_inh[0] && !tx_inh[1]) || (!rst_n && tx_inh != '1))) begin
+    tx_inh_q <= tx_inh;
+    if (checking && ((!tx_inh[0] && !tx_inh[1]) || (!rst_n && tx_inh != '1) || |(tx_inh_q & ~tx_inh & start_heard)))
+    begin
       violations <= violations + 1;
     end
   end
