@@ -8,7 +8,7 @@ from axi import OKAY, AxiLite, Backpressure
 from bus import PERIOD_PS, LineMonitor, TimeBase, rising_edges
 from rt_buffers import Config
 from rt_bus import BusController, PinMonitor, Source, TransmittingRt
-from rt_model import COMMAND_SYNC, OUTCOME_NAMES, Call, Cmd, RtModel, RxWord, unpack_entry
+from rt_model import COMMAND_SYNC, OUTCOME_NAMES, SYNC_DECISION, Call, Cmd, RtModel, RxWord, unpack_entry
 from rt_regs import REGS, TABLE_BYTE, desc_byte, ram
 
 ENTRY_FIELDS = ("tag", "status", "command", "second", "data_addr", "words", "outcome", "bus", "broadcast")
@@ -86,6 +86,7 @@ class RtBench:
         self.entries_done = 0
         self.sync_done = 0
         self.response_times = []
+        self.late_starts = []
         self.touched = set()
         self.straps = 5
         self.started = False
@@ -343,9 +344,10 @@ class RtBench:
             if reply.cut is None:
                 check.equal(words, wanted, f"{what}: words")
                 if reply.late:
-                    check.expect(reply.start + 2 <= start <= reply.start + 400,
-                                 f"{what}: late reply started at {start}, outside {reply.start + 2} to "
-                                 f"{reply.start + 400}")
+                    self.late_starts.append((reply.onset, start))
+                    latest = reply.onset + SYNC_DECISION
+                    check.expect(reply.start + 2 <= start <= latest,
+                                 f"{what}: late reply started at {start}, outside {reply.start + 2} to {latest}")
                 elif exact:
                     response = start + 96 - reply.p
                     self.response_times.append((reply.resp_delay, response))

@@ -19,6 +19,7 @@ DATA_SYNC = 0
 DELIVERY = 1200
 CONTIGUOUS_SLACK = 16
 HOLD_SURE = 30
+SYNC_DECISION = 193
 WORD_END = WORD - MID_SYNC
 QUARTER_BIT = 16
 
@@ -152,6 +153,7 @@ class Reply:
     cut: int = None
     p: int = 0
     resp_delay: int = 0
+    onset: int = None
 
     @property
     def end(self):
@@ -217,6 +219,7 @@ class Message:
     mode_data: int = 0
     status: int = 0
     late: bool = False
+    onset: int = None
     saved_me_bcr: tuple = (False, False)
     saved_last_command: tuple = (0, False)
 
@@ -399,13 +402,15 @@ class RtModel:
     def activity(self, event):
         # the decoder may decide that activity forms no sync well before one
         # sync decision time, so a reply is only expected late when the onset
-        # comes within HOLD_SURE clocks of its start
+        # comes within HOLD_SURE clocks of its start, or when the activity is
+        # still on the line then, because no reply starts on an active line
         msg = self.msg
         if msg is None or event.bus != msg.bus or msg.phase != "wait":
             return
         start = self.reply_start(msg)
-        if max(msg.p, start - HOLD_SURE) <= event.start < start:
+        if msg.p <= event.start < start and (event.start >= start - HOLD_SURE or event.end > start):
             msg.late = True
+            msg.onset = event.start
 
     def word(self, word):
         msg = self.msg
@@ -564,7 +569,8 @@ class RtModel:
             msg.no_reply_end = start + WORD * len(words)
             msg.status = 0
             return
-        msg.reply = Reply(msg.bus, start, words, late=msg.late, p=msg.p, resp_delay=msg.resp_delay)
+        msg.reply = Reply(msg.bus, start, words, late=msg.late, p=msg.p, resp_delay=msg.resp_delay,
+                          onset=msg.onset)
         self.replies.append(msg.reply)
         self.last_status = msg.status
         msg.phase = "tx"
