@@ -93,10 +93,20 @@ class Source:
         return [Activity(bus, start, start + clocks)]
 
     def glitch(self, bus, start, clocks=2, level=HIGH):
+        return self.pulses(bus, start, [clocks], level)
+
+    def pulses(self, bus, start, widths, level=HIGH):
+        """Levels of the given widths with no idle between them, alternating
+        from level, reaching the pins in cycle start."""
         begin = self.line_ps(start)
-        timed = [(begin, level), (begin + clocks * PERIOD_PS, IDLE)]
+        timed = []
+        for width in widths:
+            timed.append((begin, level))
+            begin += width * PERIOD_PS
+            level = -level
+        timed.append((begin, IDLE))
         self.tasks.append(cocotb.start_soon(self.drivers[bus].play(timed)))
-        return [Activity(bus, start, start + clocks)]
+        return [Activity(bus, start, start + sum(widths))]
 
 
 class BusController(Source):

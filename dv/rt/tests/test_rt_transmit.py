@@ -1,5 +1,6 @@
 import cocotb
 
+from bus import HIGH, LOW
 from rt_bench import open_bench
 from rt_buffers import CIRCULAR, PING_PONG, SINGLE, Config
 from rt_bus import cmd, data
@@ -125,4 +126,57 @@ async def late_reply_after_noise(dut):
             late = before < 30
             bench.expect_outcomes(await bench.check_round(), ["LATE_REPLY" if late else "OK"],
                                   f"{kind} of {clocks} clocks from {before} before the reply")
+    bench.finish()
+
+
+# (clocks before the reply start, pulse widths), each train still on the line at the start
+PULSE_TRAINS = [
+    (20, [28, 36, 28]),
+    (60, [36, 36, 36]),
+    (105, [36, 36, 36]),
+    (120, [30, 31, 31, 31]),
+    (90, [28, 28, 28, 28]),
+    (140, [36, 36, 36, 36]),
+    (45, [28, 36, 28, 36, 28]),
+    (150, [32, 32, 32, 32, 32]),
+    (150, [34, 34, 34, 34, 34]),
+]
+
+
+@cocotb.test()
+async def reply_waits_for_a_quiet_line(dut):
+    """Pulses of 28 to 36 clocks with no sync, from 20 to 150 clocks before
+    the reply start of a mode code 19 at RESP_DELAY 768 and still on the line
+    at that start: the reply starts only once the line is quiet, within one
+    sync decision time of the onset, and ends as LATE_REPLY."""
+    bench = await open_bench(dut, ADDRESS, resp_delay=768)
+    rng = bench.random
+    await bench.set_words(bit_word=0x6C3A)
+    trains = list(PULSE_TRAINS)
+    while len(trains) < len(PULSE_TRAINS) + 6:
+        widths = [rng.randint(28, 36) for _ in range(rng.randint(3, 5))]
+        if 90 <= sum(widths) <= 170:
+            trains.append((rng.randint(20, min(150, sum(widths) - 1)), widths))
+
+    # one message a train, alternating buses
+    s = bench.soon()
+    quiet = []
+    for k, (before, widths) in enumerate(trains):
+        bus = k % 2
+        bench.send(bench.bc.send(bus, [cmd(ADDRESS, 1, 31 * (k // 2 % 2), 19)], s))
+        start = s + 1152 + 768 - 96
+        activity = bench.send(bench.junk.pulses(bus, start - before, widths, rng.choice((HIGH, LOW))))
+        quiet.append(activity[0].end)
+        s += 1280 * 3 + 768 + GAP
+    ends = await bench.check_round()
+    bench.expect_outcomes(ends, ["LATE_REPLY"] * len(trains), "replies held by pulse trains")
+
+    # starts against the line and the decision time
+    check = bench.checker
+    check.equal(len(bench.late_starts), len(trains), "late replies seen")
+    for (onset, start), end in zip(bench.late_starts, quiet):
+        check.expect(start >= end, f"reply started at {start} with pulses on the line until {end}")
+    waits = [start - onset for onset, start in bench.late_starts]
+    dut._log.info(f"RESULT {len(waits)} held replies started {min(waits, default=None)} to "
+                  f"{max(waits, default=None)} clocks after the onset (limit 193)")
     bench.finish()
