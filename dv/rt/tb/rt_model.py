@@ -55,6 +55,12 @@ SSF = 1 << 2
 DBCA = 1 << 1
 TF = 1 << 0
 
+# identification registers, version 1.0 with the major number in bits 15:8
+ID_VALUE = 0x45505254
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
+VERSION_VALUE = VERSION_MAJOR << 8 | VERSION_MINOR
+
 # interrupt causes
 IRQ_LOG = 1
 IRQ_OVERFLOW = 2

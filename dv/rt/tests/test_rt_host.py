@@ -6,14 +6,15 @@ from bus import cycles_until
 from rt_bench import LOG_BASE, find_scopes, open_bench
 from rt_buffers import PING_PONG, SINGLE, Config
 from rt_bus import cmd, data
-from rt_model import IRQ_FAILSAFE, IRQ_LOG, IRQ_OVERFLOW
+from rt_model import (ID_VALUE, IRQ_FAILSAFE, IRQ_LOG, IRQ_OVERFLOW, VERSION_MAJOR, VERSION_MINOR,
+                      VERSION_VALUE)
 from rt_regs import REGS, desc_byte
 
 ADDRESS = 19
 GAP = 2500
 
 RESET_VALUES = [
-    ("RegId", REGS.IdValue), ("RegVersion", REGS.VersionValue), ("RegCtrl", 0), ("RegStatusBits", 0),
+    ("RegId", ID_VALUE), ("RegVersion", VERSION_VALUE), ("RegCtrl", 0), ("RegStatusBits", 0),
     ("RegRespDelay", 384), ("RegRtrtTimeout", 3648), ("RegVector", 0), ("RegBitWord", 0), ("RegSyncData", 0),
     ("RegSyncTagLo", 0), ("RegSyncTagHi", 0), ("RegLastCommand", 0), ("RegLastStatus", 0),
     ("RegSelectedWord", 0), ("RegLock", 0), ("RegLogBase", 0x3C00), ("RegLogSize", 4), ("RegLogWrIndex", 0),
@@ -34,6 +35,9 @@ async def registers_reset_and_access(dut):
     check = bench.checker
     for name, value in RESET_VALUES:
         check.equal(await bench.read(getattr(REGS, name)), value, f"{name} after reset")
+    version = await bench.read(REGS.RegVersion)
+    check.equal((version >> 16, version >> 8 & 0xFF, version & 0xFF), (0, VERSION_MAJOR, VERSION_MINOR),
+                "VERSION bits 31:16, major and minor")
     for name, value in (("RegRespDelay", 319), ("RegRespDelay", 769), ("RegRespDelay", 1 << 16 | 400),
                         ("RegRtrtTimeout", 255), ("RegRtrtTimeout", 8192), ("RegLogSize", 3),
                         ("RegLogSize", 10), ("RegLogRdIndex", 16)):
