@@ -1,7 +1,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import Lock, RisingEdge, ValueChange
+from cocotb.triggers import First, Lock, RisingEdge, ValueChange
 
 from bus import resolvable, rising_edges
 from regs import REGS
@@ -13,10 +13,15 @@ SLVERR = 2
 NOT_TAKEN = 1
 NO_RESPONSE = 2
 UNKNOWN = 3
+LOST = 4
 
 
 class AxiError(Exception):
     pass
+
+
+class AxiLost(AxiError):
+    """A transfer that reset ended, with the master's reset drop on."""
 
 
 class Backpressure:
@@ -59,7 +64,7 @@ class AxiLite:
         self.engine = {name: getattr(dut, "host_" + name) for name in (
             "timeout", "write_go", "write_done", "write_skew", "write_data_second", "write_delay", "write_end",
             "write_resp", "write_time", "read_go", "read_done", "read_delay", "read_end", "read_resp",
-            "read_data")}
+            "read_data", "reset_drop")}
         self.engine["timeout"].value = timeout
         self.write_lock = Lock()
         self.read_lock = Lock()
@@ -69,6 +74,11 @@ class AxiLite:
     def idle(self):
         for name in ("awvalid", "wvalid", "bready", "arvalid", "rready"):
             self.port[name].value = 0
+
+    def drop_at_reset(self, enabled=True):
+        """Lower the valids and readies as reset is asserted, ending the
+        transfers in progress with AxiLost."""
+        self.engine["reset_drop"].value = int(enabled)
 
     async def cycles(self, count):
         await rising_edges(self.clk, count)
@@ -125,6 +135,8 @@ class AxiLite:
                 raise AxiError(f"write 0x{address:04x}: no response")
             if end == UNKNOWN:
                 raise AxiError(f"write 0x{address:04x}: unknown value on the write channel")
+            if end == LOST:
+                raise AxiLost(f"write 0x{address:04x}: lost in reset")
             response = int(e["write_resp"].value)
             self.last_write_time = int(e["write_time"].value)
         self._check(f"write 0x{address:04x} = 0x{data & 0xFFFFFFFF:08x}", response, expect)
@@ -147,6 +159,8 @@ class AxiLite:
                 raise AxiError(f"read 0x{address:04x}: no data")
             if end == UNKNOWN:
                 raise AxiError(f"read 0x{address:04x}: unknown value on the read channel")
+            if end == LOST:
+                raise AxiLost(f"read 0x{address:04x}: lost in reset")
             response = int(e["read_resp"].value)
             data = e["read_data"].value
         self._check(f"read 0x{address:04x}", response, expect)
@@ -159,6 +173,20 @@ class AxiLite:
             message = f"{what}: response {response}, expected {expect}"
             self.errors.append(message)
             raise AxiError(message)
+
+
+async def reset_at_wait(dut, write, after, clocks, limit):
+    """Has the testbench top pull rst_ni low for `clocks` clocks from the
+    first edge, after `after` handshakes, at which the host's write or read
+    waits for its ready. Returns the clock in which rst_ni rises, or raises
+    AxiError when the limit (a Timer) passes first."""
+    dut.reset_pulse_write.value = int(write)
+    dut.reset_pulse_after.value = after
+    dut.reset_pulse_clocks.value = clocks
+    dut.reset_pulse_go.value = (int(dut.reset_pulse_go.value) + 1) & 0xFFFFFFFF
+    if await First(ValueChange(dut.reset_pulse_done), limit) is limit:
+        raise AxiError(f"no {'write' if write else 'read'} waited for its ready after {after} handshakes")
+    return int(dut.reset_pulse_release.value)
 
 
 class Host:

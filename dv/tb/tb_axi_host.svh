@@ -1,8 +1,9 @@
   // end codes of a transfer
-  localparam logic [1:0] HostOkay = 2'd0;
-  localparam logic [1:0] HostNotTaken = 2'd1;
-  localparam logic [1:0] HostNoResponse = 2'd2;
-  localparam logic [1:0] HostUnknown = 2'd3;
+  localparam logic [2:0] HostOkay = 3'd0;
+  localparam logic [2:0] HostNotTaken = 3'd1;
+  localparam logic [2:0] HostNoResponse = 3'd2;
+  localparam logic [2:0] HostUnknown = 3'd3;
+  localparam logic [2:0] HostLost = 3'd4;
 
   typedef enum logic [1:0] {
     HOST_IDLE,
@@ -12,6 +13,7 @@
   } host_state_e;
 
   logic [15:0] host_timeout;
+  logic host_reset_drop;
 
   // write channel
   logic [31:0] host_write_go;
@@ -20,7 +22,7 @@
   logic [7:0] host_write_skew;
   logic host_write_data_second;
   logic [7:0] host_write_delay;
-  logic [1:0] host_write_end;
+  logic [2:0] host_write_end;
   logic [1:0] host_write_resp;
   chip_time_t host_write_time;
 
@@ -34,7 +36,7 @@
   logic [31:0] host_read_seen;
   logic [31:0] host_read_done;
   logic [7:0] host_read_delay;
-  logic [1:0] host_read_end;
+  logic [2:0] host_read_end;
   logic [1:0] host_read_resp;
   logic [AxiDataW-1:0] host_read_data;
 
@@ -43,6 +45,7 @@
 
   initial begin
     host_timeout = 16'd4000;
+    host_reset_drop = 1'b0;
     host_write_go = '0;
     host_write_seen = '0;
     host_write_done = '0;
@@ -222,6 +225,29 @@
 
       default: ;
     endcase
+  end
+
+  // With host_reset_drop set the valids and readies fall as reset is
+  // asserted, as an AXI manager must drive them in reset, and the transfers
+  // in progress end as lost.
+  always @(negedge rst_n) begin
+    if (host_reset_drop) begin
+      s_axi_awvalid <= 1'b0;
+      s_axi_wvalid <= 1'b0;
+      s_axi_bready <= 1'b0;
+      s_axi_arvalid <= 1'b0;
+      s_axi_rready <= 1'b0;
+      if (host_write_state != HOST_IDLE) begin
+        host_write_end = HostLost;
+        host_write_state = HOST_IDLE;
+        host_write_done = host_write_done + 1;
+      end
+      if (host_read_state != HOST_IDLE) begin
+        host_read_end = HostLost;
+        host_read_state = HOST_IDLE;
+        host_read_done = host_read_done + 1;
+      end
+    end
   end
 
   // handshakes of every channel with the cycle of the last one, for tests

@@ -85,6 +85,9 @@ module tb_ep_rt
   // handshakes and responses of the python host driver
   `include "tb_axi_host.svh"
 
+  // resets that cut a host access
+  `include "tb_reset_pulse.svh"
+
   // address straps, driven by the tests
   logic [4:0] rt_addr;
   logic rt_addr_par;

@@ -1,10 +1,12 @@
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from axi import OKAY, SLVERR
+from axi import OKAY, SLVERR, reset_at_wait
+from bus import PERIOD_PS
 from rt_bench import LOG_BASE, LOG_SIZE, RtBench, strap_parity
 from rt_buffers import PING_PONG, SINGLE, Config
 from rt_bus import cmd, data
+from rt_model import ID_VALUE
 from rt_regs import REGS, desc_byte
 
 
@@ -124,7 +126,7 @@ async def reset_in_mid_message(dut):
     dut.rst_n.value = 1
     kept = [bench.model.ram.word(0x340 + k) for k in range(32)]
     bench.forget()
-    check.equal(await bench.read(REGS.RegId), REGS.IdValue, "ID read in the first cycle after reset")
+    check.equal(await bench.read(REGS.RegId), ID_VALUE, "ID read in the first cycle after reset")
     for name, value in (("RegCtrl", 0), ("RegLogWrIndex", 0), ("RegLock", 0), ("RegCntValid", 0),
                         ("RegLogBase", 0x3C00), ("RegLastCommand", 0)):
         check.equal(await bench.read(getattr(REGS, name)), value, f"{name} after reset")
@@ -159,4 +161,60 @@ async def access_in_first_cycle_after_reset(dut):
         await bench.cycles(5)
         dut.rst_n.value = 1
         check.equal(await bench.axi.write(REGS.RegCtrl, 1, expect=None), SLVERR, "ENABLE in the first cycle")
+    bench.finish()
+
+
+async def cut_by_reset(bench, write, taken, clocks):
+    """Reads of ID, or writes of VECTOR, presented back to back: the access
+    after `taken` handshakes is cut by rst_ni, low for `clocks` clocks from
+    the first edge at which it waits for its ready."""
+    port = bench.axi.port
+    if write:
+        port["awaddr"].value = REGS.RegVector
+        port["wdata"].value = 0xC0DE
+        port["wstrb"].value = 0xF
+        for name in ("awvalid", "wvalid", "bready"):
+            port[name].value = 1
+    else:
+        port["araddr"].value = REGS.RegId
+        port["arvalid"].value = 1
+        port["rready"].value = 1
+    await reset_at_wait(bench.dut, write, taken, clocks, Timer(200 * PERIOD_PS, "step"))
+    bench.forget()
+
+
+def handshakes(dut):
+    return [int(getattr(dut, f"host_{channel}_taken").value) for channel in ("aw", "w", "b", "ar", "r")]
+
+
+@cocotb.test()
+async def host_access_cut_by_reset(dut):
+    """Reads of ID and writes of VECTOR back to back, one of them cut by
+    rst_ni low for 2 to 4 clocks while it waits for its ready, the master
+    dropping its valids as rst_ni falls: no assertion fires, the accesses
+    answered before the reset are right, and the first read and write after
+    the reset are served with one handshake on each channel they use."""
+    bench = await started(dut, 7)
+    check = bench.checker
+    await bench.wait_ready()
+    bench.axi.drop_at_reset()
+    for clocks in (2, 3, 4):
+        for write in (False, True):
+            what = f"after a {'write' if write else 'read'} cut by a reset of {clocks} clocks"
+            await cut_by_reset(bench, write, clocks, clocks)
+            if write:
+                check.equal(int(dut.host_b_resp.value), OKAY, "write response before the reset")
+            else:
+                check.equal((int(dut.host_r_resp.value), int(dut.host_r_data.value)), (OKAY, ID_VALUE),
+                            "read response before the reset")
+            before = handshakes(dut)
+            if write:
+                check.equal(await bench.axi.write(REGS.RegVector, 0x5A00 | clocks), OKAY, f"first write {what}")
+                check.equal(await bench.read(REGS.RegVector), 0x5A00 | clocks, f"VECTOR {what}")
+            else:
+                check.equal(await bench.read(REGS.RegRespDelay), 384, f"first read {what}")
+                check.equal(await bench.read(REGS.RegVector), 0, f"VECTOR {what}")
+            await bench.cycles(2)
+            added = [after - first for after, first in zip(handshakes(dut), before)]
+            check.equal(added, [1, 1, 1, 1, 1] if write else [0, 0, 0, 2, 2], f"AW, W, B, AR and R handshakes {what}")
     bench.finish()
