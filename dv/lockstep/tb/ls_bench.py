@@ -29,7 +29,7 @@ from cocotb.triggers import FallingEdge, First, Lock, RisingEdge, Timer, ValueCh
 from ls_iss import STATE_WORDS, DeviceAccess, device_index
 from ls_programs import DEVICE_BASE, DEVICES, MEMORY_WORDS
 
-__all__ = ["LockstepBench", "BenchError", "REGS", "PHASES", "CAUSES", "EVENTS", "COUNTERS", "OKAY", "SLVERR",
+__all__ = ["LockstepBench", "BenchError", "AxiLost", "REGS", "PHASES", "CAUSES", "EVENTS", "COUNTERS", "OKAY", "SLVERR",
            "FAULT_FLIP", "FAULT_OUTPUT", "FAULT_STATE_READ", "FAULT_ALERT", "FAULT_NO_HALT", "FIELDS",
            "PortRecord", "ControlEdge", "LogEntry"]
 
@@ -92,6 +92,10 @@ class BenchError(Exception):
     pass
 
 
+class AxiLost(BenchError):
+    """A host transfer that rst_ni ended, with the master's reset drop on."""
+
+
 @dataclass
 class PortRecord:
     """One granted request on a monitored port: the clock it was first
@@ -148,18 +152,28 @@ class AxiMaster:
         self.last_time = None
         self.last_step = None
 
-    async def transfer(self, write, address, data=0, strobe=0xF):
-        """(response, read data) of one transfer."""
+    def drop_at_reset(self, enabled=True):
+        """Lowers the valids and readies as rst_ni is asserted, ending the
+        transfer in progress with AxiLost."""
+        self.engine.reset_drop.value = int(enabled)
+
+    async def transfer(self, write, address, data=0, strobe=0xF, count=1):
+        """(response, read data) of one transfer, or of the last of count
+        accesses to the same address presented back to back."""
         async with self.lock:
             e = self.engine
             e.write.value = int(write)
             e.address.value = address
             e.write_data.value = data & 0xFFFF_FFFF
             e.strobe.value = strobe
+            e.count.value = count
             e.go.value = (_int(e.go) + 1) & 0xFFFF_FFFF
-            timer = Timer((self.timeout + 8) * PERIOD_NS, "ns")
+            timer = Timer((self.timeout + 8) * count * PERIOD_NS, "ns")
             if await First(ValueChange(e.done), timer) is timer:
                 raise BenchError(f"AXI {'write' if write else 'read'} 0x{address:03x}: the master did not finish")
+            if _int(e.lost):
+                raise AxiLost(f"AXI {'write' if write else 'read'} 0x{address:03x}: lost in reset after "
+                              f"{_int(e.answered)} of {count} answered")
             if _int(e.timed_out):
                 raise BenchError(f"AXI {'write' if write else 'read'} 0x{address:03x}: no handshake or response "
                                  f"in {self.timeout} clocks")

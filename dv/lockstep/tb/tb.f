@@ -1,4 +1,5 @@
 +incdir+../../../rtl/common/pkg
++incdir+../../tb
 -F ../../../rtl/ep_lockstep.f
 ../../tb/tb_ep_assert_enable.sv
 tb_ls_core.sv

@@ -149,6 +149,7 @@ module tb_ep_lockstep
       .AddrW(AxiAddrW)
   ) u_axi (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .time_i   (chip_time),
       .awvalid_o(s_axi_awvalid),
       .awready_i(s_axi_awready),
@@ -170,6 +171,9 @@ module tb_ep_lockstep
       .rdata_i  (s_axi_rdata),
       .rresp_i  (s_axi_rresp)
   );
+
+  // resets that cut a host access
+  `include "tb_reset_pulse.svh"
 
   ep_lockstep #(
       .Stagger   (Stagger),

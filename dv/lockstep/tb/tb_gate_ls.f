@@ -1,4 +1,5 @@
 -I ../../../rtl/common/pkg
+-I ../../tb
 ../../../rtl/common/pkg/ep_common_pkg.sv
 ../../../rtl/lockstep/ep_lockstep_pkg.sv
 ../../tb/tb_ep_assert_enable.sv

@@ -61,6 +61,7 @@ module tb_gate_ls_reset;
       .AddrW(AxiAddrW)
   ) u_axi (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .time_i   (chip_time),
       .awvalid_o(awvalid),
       .awready_i(awready),

@@ -4,6 +4,7 @@ module tb_ls_axi #(
     parameter int unsigned AddrW = 15
 ) (
     input logic clk_i,
+    input logic rst_ni,
     input logic [63:0] time_i,
 
     output logic             awvalid_o,
@@ -35,11 +36,14 @@ module tb_ls_axi #(
   logic [31:0] address;
   logic [31:0] write_data;
   logic [3:0] strobe;
+  int unsigned count;
   int unsigned timeout;
+  logic reset_drop;
 
   logic [1:0] response;
   logic [31:0] read_data;
   logic timed_out;
+  logic lost;
   logic [63:0] done_time;
 
   typedef enum logic [1:0] {
@@ -50,8 +54,9 @@ module tb_ls_axi #(
 
   axi_state_e state;
   int unsigned waited;
-  logic address_taken;
-  logic data_taken;
+  int unsigned address_taken;
+  int unsigned data_taken;
+  int unsigned answered;
 
   initial begin
     go = '0;
@@ -61,15 +66,19 @@ module tb_ls_axi #(
     address = '0;
     write_data = '0;
     strobe = 4'hf;
+    count = 1;
     timeout = 1000;
+    reset_drop = 1'b0;
     response = '0;
     read_data = '0;
     timed_out = 1'b0;
+    lost = 1'b0;
     done_time = '0;
     state = AXI_IDLE;
     waited = 0;
-    address_taken = 1'b0;
-    data_taken = 1'b0;
+    address_taken = 0;
+    data_taken = 0;
+    answered = 0;
     awvalid_o = 1'b0;
     awaddr_o = '0;
     awprot_o = '0;
@@ -83,7 +92,20 @@ module tb_ls_axi #(
     rready_o = 1'b0;
   end
 
-  // the results are set at the edge, so python resumes with them in place
+  // counts a response, and the last one of the transfer ends it
+  function automatic logic last_answer();
+    answered = answered + 1;
+    waited = 0;
+    if (answered != count) return 1'b0;
+    done_time = time_i;
+    state = AXI_IDLE;
+    done = done + 1;
+    return 1'b1;
+  endfunction
+
+  // The results are set at the edge, so python resumes with them in place.
+  // A transfer of count accesses keeps its valids high until count of them
+  // are taken, so that each access is presented back to back with the last.
   always @(posedge clk_i) begin
     case (state)
       AXI_IDLE: begin
@@ -91,8 +113,10 @@ module tb_ls_axi #(
           seen = go;
           waited = 0;
           timed_out = 1'b0;
-          address_taken = 1'b0;
-          data_taken = 1'b0;
+          lost = 1'b0;
+          address_taken = 0;
+          data_taken = 0;
+          answered = 0;
           if (write) begin
             awaddr_o <= AddrW'(address);
             wdata_o <= write_data;
@@ -113,19 +137,16 @@ module tb_ls_axi #(
       AXI_WRITE: begin
         waited = waited + 1;
         if (awvalid_o && awready_i) begin
-          awvalid_o <= 1'b0;
-          address_taken = 1'b1;
+          address_taken = address_taken + 1;
+          if (address_taken == count) awvalid_o <= 1'b0;
         end
         if (wvalid_o && wready_i) begin
-          wvalid_o <= 1'b0;
-          data_taken = 1'b1;
+          data_taken = data_taken + 1;
+          if (data_taken == count) wvalid_o <= 1'b0;
         end
-        if (bvalid_i && address_taken && data_taken) begin
-          bready_o <= 1'b0;
+        if (bvalid_i && answered < address_taken && answered < data_taken) begin
           response = bresp_i;
-          done_time = time_i;
-          state = AXI_IDLE;
-          done = done + 1;
+          if (last_answer()) bready_o <= 1'b0;
         end else if (waited > timeout) begin
           awvalid_o <= 1'b0;
           wvalid_o <= 1'b0;
@@ -139,16 +160,13 @@ module tb_ls_axi #(
       AXI_READ: begin
         waited = waited + 1;
         if (arvalid_o && arready_i) begin
-          arvalid_o <= 1'b0;
-          address_taken = 1'b1;
+          address_taken = address_taken + 1;
+          if (address_taken == count) arvalid_o <= 1'b0;
         end
-        if (rvalid_i && address_taken) begin
-          rready_o <= 1'b0;
+        if (rvalid_i && answered < address_taken) begin
           response = rresp_i;
           read_data = rdata_i;
-          done_time = time_i;
-          state = AXI_IDLE;
-          done = done + 1;
+          if (last_answer()) rready_o <= 1'b0;
         end else if (waited > timeout) begin
           arvalid_o <= 1'b0;
           rready_o <= 1'b0;
@@ -160,6 +178,24 @@ module tb_ls_axi #(
 
       default: state = AXI_IDLE;
     endcase
+  end
+
+  // With reset_drop set the valids and readies fall as rst_ni is asserted,
+  // as an AXI manager must drive them in reset, and the transfer in progress
+  // ends as lost.
+  always @(negedge rst_ni) begin
+    if (reset_drop) begin
+      awvalid_o <= 1'b0;
+      wvalid_o <= 1'b0;
+      bready_o <= 1'b0;
+      arvalid_o <= 1'b0;
+      rready_o <= 1'b0;
+      if (state != AXI_IDLE) begin
+        lost = 1'b1;
+        state = AXI_IDLE;
+        done = done + 1;
+      end
+    end
   end
 
 endmodule

@@ -1,8 +1,11 @@
 import cocotb
+from cocotb.triggers import Timer
 
-from ls_bench import LockstepBench
+from axi import reset_at_wait
+from ls_bench import OKAY, PERIOD_NS, AxiLost, LockstepBench
 from ls_iss import run_program
-from ls_model import CONTROL, DEVICE_AREA, DISABLED, ID, ID_VALUE, BlockCheck, region_offsets
+from ls_model import (CONTROL, DEVICE_AREA, DISABLED, ID, ID_VALUE, IRQ_MASK, VERSION, VERSION_VALUE, BlockCheck,
+                      region_offsets)
 from ls_programs import random_program
 
 # outputs that must be low while rst_ni is low
@@ -89,3 +92,58 @@ async def first_clock_after_reset(dut):
         check.fail(f"core A's first fetch {fetches[:1]} not presented soon after it left reset")
     check.model.cover("reset.first_clock")
     await check.conclude(expected)
+
+
+async def lost_transfer(bench, write, offset, value, count):
+    """Returns the AxiLost that ends `count` accesses back to back, or None
+    when all are answered."""
+    try:
+        await bench.axi.transfer(write, offset, value, count=count)
+    except AxiLost as lost:
+        return lost
+    return None
+
+
+@cocotb.test()
+async def host_access_cut_by_reset(dut):
+    """Reads of ID and writes of IRQ_MASK back to back, one of them cut by
+    rst_ni low for 2 to 4 clocks while it waits for its ready, the master
+    dropping its valids as rst_ni falls: no assertion fires, the accesses
+    answered before the reset are right, every register reads its reset
+    value, and the first read and write after the reset are served once the
+    slave takes accesses again."""
+    bench = LockstepBench(dut)
+    check = BlockCheck(bench, dut._log)
+    await bench.start()
+    bench.axi.drop_at_reset()
+    master = dut.u_axi
+    for clocks in (2, 3, 4):
+        for write in (False, True):
+            what = f"after a {'write' if write else 'read'} cut by a reset of {clocks} clocks"
+            offset = IRQ_MASK if write else ID
+            transfer = cocotb.start_soon(lost_transfer(bench, write, offset, 0x40 | clocks, clocks + 1))
+            release = await reset_at_wait(dut, write, clocks, clocks, Timer(200 * PERIOD_NS, "ns"))
+            lost = await transfer
+            check.model.reset()
+            check.entries = []
+            if lost is None:
+                check.fail(f"the access cut {what[6:]} was answered")
+            else:
+                check.note(str(lost))
+
+            # the last access taken may be lost with the cut one
+            answered, response = int(master.answered.value), int(master.response.value)
+            if answered not in (clocks - 1, clocks) or response != OKAY or \
+                    (not write and int(master.read_data.value) != ID_VALUE):
+                check.fail(f"{clocks} accesses taken before the reset, {answered} answered, the last with "
+                           f"{response} and {int(master.read_data.value):#x}")
+
+            version = await bench.read(VERSION)
+            if version != VERSION_VALUE or bench.axi.last_time < release + 2:
+                check.fail(f"first read {what}: VERSION {version:#x} answered at {bench.axi.last_time}, "
+                           f"rst_ni rose at {release}")
+            check.problems += await check.register_problems(DISABLED)
+            await check.write(IRQ_MASK, 0x20 | clocks)
+            check.problems += await check.register_problems(DISABLED)
+    check.model.cover("reset.host_access_cut")
+    await check.conclude(phase=DISABLED)
