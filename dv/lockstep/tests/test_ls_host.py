@@ -11,8 +11,8 @@ from ls_model import (CKPT_INTERVAL, COMMAND, COMMAND_CHECKPOINT, COMMAND_CLEAR,
                       IRQ_ROLLBACK, IRQ_SELFTEST, IRQ_SLOT_FIXED, IRQ_STATUS, LAST_MISMATCH, LOG_FIRST,
                       LOG_OVERFLOW, LOG_RD_INDEX, LOG_WR_INDEX, MAX_ROLLBACKS, NUM_COUNTERS, READ_ONLY,
                       READ_WRITE, REGION_FIRST, REGISTER_END, RESET_HOLD, RESET_VALUES, SELFTEST,
-                      SELFTEST_CAUSE, SELFTEST_GO, SELFTEST_REAL, SELFTEST_STATUS, SLOT_FIRST, STATUS,
-                      BlockCheck, group_of, register_name, stored_value)
+                      SELFTEST_CAUSE, SELFTEST_GO, SELFTEST_REAL, SELFTEST_STATUS, SLOT_FIRST, STATUS, VERSION,
+                      VERSION_MAJOR, VERSION_MINOR, BlockCheck, group_of, register_name, stored_value)
 from ls_programs import DATA_BASE, Assembler, program_from
 from test_ls_campaign import committed_image_problems, store_nearby
 
@@ -128,6 +128,10 @@ async def registers(dut):
     status = await bench.read(STATUS)
     if status & ~0x40:
         check.fail(f"STATUS reads {status:#x} after reset")
+    version = await bench.read(VERSION)
+    if (version >> 16, version >> 8 & 0xFF, version & 0xFF) != (0, VERSION_MAJOR, VERSION_MINOR):
+        check.fail(f"VERSION reads {version:#x}, expected major {VERSION_MAJOR}, minor {VERSION_MINOR} "
+                   f"and bits 31:16 zero")
     for offset in [REGION_FIRST + 4 * k for k in range(8)] + [COUNTER_FIRST + 4 * k for k in range(NUM_COUNTERS)]:
         if await bench.read(offset):
             check.fail(f"{register_name(offset)} is not 0 after reset")
