@@ -13,6 +13,7 @@ from scenario import Scenario
 from transfers import make_descriptor
 
 KINDS = ("bc_rt", "rt_bc", "rt_rt", "mode", "mode_bc_data", "mode_rt_data")
+END_CODES = (REGS.EV_END_COMPLETED, REGS.EV_END_FAILED, REGS.EV_END_SKIPPED)
 
 
 async def open_scenario(dut, name, seed=None, **settings):
@@ -185,6 +186,12 @@ async def check_run(scenario, pushes=(), changes=(), unasked=(), rows=(), **opti
     model.run_schedule(scenario.lists, scenario.ticks, scenario.frames)
     await verify(scenario, model, **options)
     return model
+
+
+def check_end_order(checker, model, entries):
+    predicted = [(event.code, event.index) for event in model.expected_events() if event.code in END_CODES]
+    logged = [(entry.code, entry.index) for entry in entries if entry.code in END_CODES]
+    checker.equal(logged, predicted, "end records in log order")
 
 
 def plain(scenario, rt, words=1, bus=0, **flags):

@@ -5,8 +5,8 @@ import cocotb
 from axi import OKAY, SLVERR
 from bench import start_log_reader
 from bus import SYNC_HALF, WORD
-from frames import (check_run, finish, good_rts, inject_status, open_scenario, plain, predict, rng_for, settle,
-                    span, start_deviations, verify)
+from frames import (END_CODES, check_end_order, check_run, finish, good_rts, inject_status, open_scenario, plain,
+                    predict, rng_for, settle, span, start_deviations, verify)
 from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
 from model_frames import FIT_LEAD
 from monitors import read_counters
@@ -493,7 +493,6 @@ QUEUE_AT = 6000
 FLUSH = ("flush",)
 RETRIES = 1000
 STATUS = ("status",)
-END_CODES = (REGS.EV_END_COMPLETED, REGS.EV_END_FAILED, REGS.EV_END_SKIPPED)
 
 
 def pushes(indices):
@@ -563,12 +562,6 @@ def check_queue(checker, model, seen):
                 checker.equal(value, OKAY if taken[time] else SLVERR, f"push of {index} at {time}: response")
         elif kind == "status":
             checker.equal(value, model.queue_length(time), f"APER_STATUS at {time}")
-
-
-def check_end_order(checker, model, entries):
-    predicted = [(event.code, event.index) for event in model.expected_events() if event.code in END_CODES]
-    logged = [(entry.code, entry.index) for entry in entries if entry.code in END_CODES]
-    checker.equal(logged, predicted, "end records in log order")
 
 
 def bus_order(scenario):

@@ -256,6 +256,23 @@ async def out_of_order_and_equal_offsets(dut):
     scenario.checker.check()
 
 
+async def check_frame_status(scenario, tick, minor, what):
+    """FRAME_STATUS read after `tick` names `minor` and the frame time of the
+    read, and STATUS.RUNNING is set."""
+    bench = scenario.bench
+    host = scenario.host
+    checker = scenario.checker
+    before = bench.now()
+    frame_status = await host.reg_read(REGS.FRAME_STATUS)
+    after = bench.now()
+    status = await host.reg_read(REGS.STATUS)
+    checker.expect(status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING while frames run")
+    checker.equal(frame_status & REGS.FRAME_INDEX_MASK, minor, f"{what}: FRAME_STATUS minor frame")
+    time = frame_status >> REGS.FRAME_TIME_SHIFT
+    low, high = before - tick, after - tick
+    checker.expect(low - 4 <= time <= high, f"{what}: FRAME_STATUS frame time {time}, read between {low} and {high}")
+
+
 async def start_time_case(bench, scenario, rng, name, ticks_before, offset_from_sync):
     """START_TIME set `offset_from_sync` clocks after the sync cycle of the tick
     `ticks_before` ticks after ENABLE; frames must begin at the first tick
@@ -277,16 +294,7 @@ async def start_time_case(bench, scenario, rng, name, ticks_before, offset_from_
     status = await scenario.host.reg_read(REGS.STATUS)
     checker.expect(not status & REGS.STATUS_RUNNING, f"{name}: STATUS.RUNNING before the first frame")
     await bench.wait_until(all_ticks[begins + 1] + 2000)
-    before = bench.now()
-    frame_status = await scenario.host.reg_read(REGS.FRAME_STATUS)
-    after = bench.now()
-    status = await scenario.host.reg_read(REGS.STATUS)
-    checker.expect(status & REGS.STATUS_RUNNING, f"{name}: STATUS.RUNNING while frames run")
-    checker.equal(frame_status & REGS.FRAME_INDEX_MASK, 1, f"{name}: FRAME_STATUS minor frame")
-    time = frame_status >> REGS.FRAME_TIME_SHIFT
-    low, high = before - all_ticks[begins + 1], after - all_ticks[begins + 1]
-    checker.expect(low - 4 <= time <= high, f"{name}: FRAME_STATUS frame time {time}, read between {low}"
-                                            f" and {high}")
+    await check_frame_status(scenario, all_ticks[begins + 1], 1, name)
     scenario.ticks = all_ticks[begins:]
     scenario.frames = len(scenario.ticks)
     await finish(scenario)
