@@ -414,7 +414,6 @@ class FrameModel(Model):
         self.capture_head(ticks[0] if ticks else enable)
         self.overran = False
         self.last_scheduled = None
-        self.armed_ahead = False
         self.armed_at = None
         self.minor_count = self.settings_at(ticks[0] if ticks else enable).minor_count
         for frame in range(count):
@@ -462,7 +461,7 @@ class FrameModel(Model):
             if limit is not None and now >= limit:
                 break
             self.deliver(now)
-            if aperiodic and not self.armed_ahead and self.queue and self.queue[0].captured is not None:
+            if aperiodic and self.queue and self.queue[0].captured is not None:
                 bound = entries[position][1] if position < len(entries) else settings.minor_period
                 if self.fits(self.queue[0], now, t0, bound):
                     if self.run_head(now, t0, bound) is not None:
@@ -476,14 +475,12 @@ class FrameModel(Model):
                     break
                 position += 1
                 continue
-            # the next frame's first entry is armed even while a head waits
+            # the next frame's first entry is armed once the list is done,
+            # but a head that fits before MINOR_PERIOD still goes ahead of it
             ahead = any(lists[number] for number in range(min(len(lists), self.minor_count)))
-            if ahead:
+            if ahead and self.armed_at is None:
                 self.armed_at = now
             if aperiodic and self.queue and self.queue[0].captured is not None:
-                break
-            if ahead:
-                self.armed_ahead = True
                 break
             arrivals = [time for time, kind, _ in self.queue_events
                         if kind == "push" and time > now and (limit is None or time < limit)]
@@ -517,7 +514,6 @@ class FrameModel(Model):
         if limit is not None and start > limit:
             return False
         self.walk_time = now
-        self.armed_ahead = False
         self.armed_at = None
         if out_of_order:
             self.arm_slack = ARM_SLACK

@@ -418,8 +418,8 @@ def never_fits_settings():
 @cocotb.test()
 async def oversized_head_ahead_of_a_normal_entry(dut):
     """A head whose worst case plus GAP is one clock over MINOR_PERIOD fails as NEVER_FITS when it is captured,
-    its end is recorded once the fixed entry armed meanwhile has ended, and the entry behind it runs in the next
-    gap it fits."""
+    after the only entry of the frame, and the entry behind it fits in the rest of the frame and runs there, ahead
+    of the next frame's entry, which is already captured."""
     rng = rng_for(23)
     bench, scenario = await open_scenario(dut, "oversized_head_ahead_of_a_normal_entry", minor_count=2,
                                           **never_fits_settings())
@@ -644,16 +644,18 @@ def statuses(seen):
     return [value for kind, _, _, value in seen if kind == "status"]
 
 
-def check_flushed_and_new(scenario, flushed, new, fixed=1):
+def check_flushed_and_new(scenario, flushed, new, fixed=1, later=0):
     """Each flushed push ends once as skipped with no attempt, then each new
-    push runs once, in push order, after the `fixed` fixed messages."""
+    push runs once, in push order, after the `fixed` fixed messages and
+    before `later` more."""
     checker = scenario.checker
     entries = scenario.log.entries
     skipped = [index for index, code in end_records(entries) if code == REGS.EV_END_SKIPPED]
     completed = [index for index, code in end_records(entries) if code == REGS.EV_END_COMPLETED]
+    order = [1] * fixed + list(new) + [1] * later
     checker.equal(skipped, list(flushed), "END_SKIPPED records in order")
-    checker.equal(completed, [1] * fixed + list(new), "END_COMPLETED records in order")
-    checker.equal(bus_order(scenario), [1] * fixed + list(new), "descriptors on the bus in order")
+    checker.equal(completed, order, "END_COMPLETED records in order")
+    checker.equal(bus_order(scenario), order, "descriptors on the bus in order")
     counts = {}
     for index in list(flushed) + list(new):
         counts[index] = counts.get(index, 0) + 1
@@ -664,7 +666,7 @@ def check_flushed_and_new(scenario, flushed, new, fixed=1):
         checker.equal(after["outcome"], 0 if index in new else SKIPPED, f"descriptor {index}: last outcome")
     counters = scenario.counters
     checker.equal(counters["skipped"], len(flushed), "CNT_SKIPPED")
-    checker.equal(counters["completed"], fixed + len(new), "CNT_COMPLETED")
+    checker.equal(counters["completed"], fixed + len(new) + later, "CNT_COMPLETED")
 
 
 @cocotb.test()
@@ -775,15 +777,20 @@ async def second_flush_right_after_the_first(dut):
 async def flush_while_earlier_flushed_ends_are_owed(dut):
     """During a 32-word BC-RT a full queue is flushed, refilled and flushed again, so 32 flushed ends are owed:
     a third set of sixteen pushes is refused while they are owed and taken once the long message has ended. The
-    next frame's fixed entry is then armed, so the third set runs after it in the second frame."""
+    third set fits in the rest of the first frame and runs there, ahead of the second frame's fixed entry, which
+    is already captured."""
     first, second, third = range(10, 26), range(40, 56), range(70, 86)
     scenario, model, seen = await flush_in_frame(
         dut, "flush_while_earlier_flushed_ends_are_owed", pushes(first) + [FLUSH] + pushes(second)
         + [FLUSH, STATUS] + pushes(third) + [STATUS, ("wait", 50_000)] + pushes(third) + [STATUS], frames=2)
     checker = scenario.checker
     checker.equal(responses(seen), [OKAY] * 32 + [SLVERR] * 16 + [OKAY] * 16, "push responses")
-    checker.equal(statuses(seen), [0, 0, 16], "APER_STATUS")
-    check_flushed_and_new(scenario, list(first) + list(second), third, fixed=2)
+    last_read = [time for kind, time, _, _ in seen if kind == "status"][-1]
+    command1 = scenario.descriptors[third[0]].command1
+    begun = sum(1 for _, start, item in scenario.bench.starts()
+                if start <= last_read and item.words and item.words[0].data == command1)
+    checker.equal(statuses(seen), [0, 0, 16 - begun], "APER_STATUS")
+    check_flushed_and_new(scenario, list(first) + list(second), third, later=1)
     await judge(scenario, model, seen)
 
 
