@@ -485,6 +485,79 @@ async def head_that_fits_no_gap_times_out(dut):
     checker.check()
 
 
+# heads after the last entry of a frame
+
+# a mode code without data takes at most 3456 clocks at TIMEOUT 896, so in a
+# frame of 12000 clocks a head fits when checked by frame time 8416, and
+# ahead of an entry at offset 4000 when checked by 416
+SHORT_PERIOD = 12_000
+
+
+async def heads_beside_the_next_frames_entry(dut, name, seed, lists, pushes, frames, places):
+    """Mode codes without data over short frames: `lists` holds (index,
+    offset) for each minor frame and `pushes` (frame, frame time, index) for
+    the heads. Each head must start in the frame and before the frame time
+    that `places` gives it, every fixed entry within a clock of its offset,
+    and APER_STATUS 2000 clocks after each push must match the model."""
+    rng = rng_for(seed)
+    bench, scenario = await open_scenario(dut, name, minor_period=SHORT_PERIOD, minor_count=len(lists), gap=128,
+                                          timeout=896)
+    good_rts(scenario, rng)
+    indices = sorted({index for entries in lists for index, _ in entries} | {index for _, _, index in pushes})
+    for index in indices:
+        scenario.add(index, make_descriptor(scenario, rng, "mode", 1 + index, index & 1))
+    for minor, entries in enumerate(lists):
+        for index, offset in entries:
+            scenario.schedule(minor, index, offset)
+    await scenario.load()
+    await scenario.begin(frames, aperiodic=True)
+
+    times, statuses = [], []
+    for frame, offset, index in pushes:
+        await bench.wait_until(scenario.ticks[frame] + offset)
+        await scenario.host.reg_write(REGS.APER_PUSH, index)
+        times.append((bench.axi.last_write_time, index))
+        await bench.wait_until(times[-1][0] + 2000)
+        statuses.append((bench.now(), await scenario.host.reg_read(REGS.APER_STATUS)))
+    await finish(scenario)
+    model = await check_run(scenario, pushes=times)
+
+    checker = scenario.checker
+    for time, value in statuses:
+        checker.equal(value, model.queue_length(time), f"APER_STATUS at {time}")
+    check_end_order(checker, model, scenario.log.entries)
+    for index, (frame, before) in places.items():
+        command1 = scenario.descriptors[index].command1
+        seen = [start - scenario.ticks[frame] for _, start, item in bench.starts()
+                if item.words and item.words[0].data == command1]
+        checker.expect(len(seen) == 1 and 0 <= seen[0] < before,
+                       f"head {index}: starts at {seen} from T0 of frame {frame}, expected one before {before}")
+    deviations = start_deviations(scenario)
+    worst = max(abs(deviation) for deviation in deviations)
+    checker.expect(worst <= 1, f"a fixed start was {worst} clocks off T0 + offset")
+    checker.check()
+
+
+@cocotb.test()
+async def head_fits_after_the_last_entry_of_the_frame(dut):
+    """MINOR_COUNT 1 and one fixed mode code at offset 1000; a mode code pushed at frame time 5000, once the fixed
+    one has ended, fits before MINOR_PERIOD and must start in the same frame, although the next frame's entry is
+    already captured."""
+    await heads_beside_the_next_frames_entry(
+        dut, "head_fits_after_the_last_entry_of_the_frame", 25, [[(1, 1000)]], [(0, 5000, 2)], 2,
+        {2: (0, SHORT_PERIOD)})
+
+
+@cocotb.test()
+async def heads_fit_while_the_next_frames_entry_waits(dut):
+    """MINOR_COUNT 2 with one fixed mode code in each frame, at 1000 and 4000. Head 2 fits after frame 0's entry,
+    head 4, pushed late in frame 0, fits only before frame 1's entry at 4000, and head 5 fits after frame 1's entry
+    while frame 2's waits; each starts there and every fixed entry keeps its offset."""
+    await heads_beside_the_next_frames_entry(
+        dut, "heads_fit_while_the_next_frames_entry_waits", 26, [[(1, 1000)], [(3, 4000)]],
+        [(0, 5000, 2), (0, 9500, 4), (1, 8000, 5)], 3, {2: (0, SHORT_PERIOD), 4: (1, 4000), 5: (1, SHORT_PERIOD)})
+
+
 # flushes that free the queue's places
 
 LONG_OFFSET = 2000
