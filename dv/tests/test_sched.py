@@ -2,8 +2,10 @@ from dataclasses import replace
 
 import cocotb
 
-from frames import (begin_ticks, check_run, finish, good_rts, inject_status, next_scenario, open_scenario, plain,
-                    predict, random_descriptor, rng_for, run_frames, span, start_deviations, verify)
+from bench import start_log_reader
+from frames import (END_CODES, begin_ticks, check_end_order, check_run, finish, good_rts, inject_status, next_scenario,
+                    open_scenario, plain, predict, random_descriptor, rng_for, run_frames, settle, span,
+                    start_deviations, verify)
 from model import SKIPPED, Policy, decode_result
 from monitors import read_counters, schedule_entries
 from regs import REGS
@@ -454,4 +456,75 @@ async def enable_clear_drops_the_entry_captured_ahead(dut):
                        f"{what}: started at {seen}, T0 + offset is {entry.target}")
     stale = [start for start, word in starts if word == scenario.descriptors[1].command1]
     checker.equal(stale, [], "starts of the row the dropped capture held")
+    checker.check()
+
+
+async def write_start_time(host, time):
+    await host.reg_write(REGS.START_TIME_LO, time & 0xFFFFFFFF)
+    await host.reg_write(REGS.START_TIME_HI, time >> 32)
+
+
+@cocotb.test()
+async def enable_cleared_again_after_a_restart_inside_one_message(dut):
+    """Frame 0 starts a 32-word RT-BC and ENABLE is cleared 5000 clocks in, which skips the rest of frame 0. START_TIME
+    is set 10000 clocks after that T0 and ENABLE set again, so frame 0 begins anew at the next tick while the RT-BC
+    still runs, and ENABLE is cleared a second time at one of four points of that frame. The second clear must skip
+    the three entries of the new frame 0, once each after the RT-BC, and end nothing of frames 1 and 2."""
+    rng = rng_for(10)
+    period = 12_000
+    bench, scenario = await open_scenario(dut, "enable_cleared_again_after_a_restart_inside_one_message",
+                                          minor_period=period, minor_count=3)
+    good_rts(scenario, rng)
+    scenario.add(0, make_descriptor(scenario, rng, "rt_bc", 3, 0, words=32, log_success=True))
+    for index in range(1, 9):
+        scenario.add(index, plain(scenario, index + 3, 1, bus=index & 1))
+    for index, offset in ((0, 100), (1, 4000), (2, 8000)):
+        scenario.schedule(0, index, offset)
+    for minor in (1, 2):
+        for number, offset in enumerate((1000, 5000, 9000)):
+            scenario.schedule(minor, 3 * minor + number, offset)
+    await scenario.load()
+    await scenario.program()
+    scenario.reader = start_log_reader(bench, scenario.log)
+    first = bench.now() + 3000
+    await bench.sync(first, period)
+
+    host = scenario.host
+    checker = scenario.checker
+    runs = []
+    for clear_at in (500, 4500, 8500, 11_500):
+        ahead = bench.now() + 2000 - first
+        t0 = first + 1 + period * -(-ahead // period)
+        await write_start_time(host, t0 - 1)
+        enabled = await bench.enable()
+        await bench.wait_until(t0 + 5000)
+        stopped = await bench.enable(on=False)
+        await write_start_time(host, t0 + 10_000)
+        resumed = await bench.enable()
+
+        restart = t0 + period
+        what = f"second clear {clear_at} clocks into the new frame 0"
+        await bench.wait_until(restart + 300)
+        await check_frame_status(scenario, restart, 0, what)
+
+        await bench.wait_until(restart + clear_at)
+        cleared = await bench.enable(on=False)
+        await settle(bench)
+        status = await host.reg_read(REGS.STATUS)
+        checker.expect(not status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING set after the clear")
+        checker.equal(await host.reg_read(REGS.FRAME_STATUS), 0, f"{what}: FRAME_STATUS after the clear")
+        runs.append((t0, enabled, stopped, restart, resumed, cleared))
+    bench.sync_off()
+
+    await scenario.collect()
+    scenario.ticks = [tick for t0, _, _, restart, _, _ in runs for tick in (t0, restart)]
+    model = predict(scenario)
+    for t0, enabled, stopped, restart, resumed, cleared in runs:
+        model.run_schedule(scenario.lists, [t0], 1, enable=enabled, stop=stopped, aperiodic=False)
+        model.run_schedule(scenario.lists, [restart], 1, enable=resumed, stop=cleared, aperiodic=False)
+    trial = [(0, REGS.EV_END_COMPLETED)] + [(index, REGS.EV_END_SKIPPED) for index in (1, 2, 0, 1, 2)]
+    ends = [(entry.index, entry.code) for entry in scenario.log.entries if entry.code in END_CODES]
+    checker.equal(ends, trial * len(runs), "end records in log order")
+    check_end_order(checker, model, scenario.log.entries)
+    await verify(scenario, model, late=False)
     checker.check()
