@@ -44,8 +44,7 @@ module ep_sched
   logic tick;
   logic running;
   epoch_t epoch;
-  epoch_t first_epoch;
-  logic first_valid;
+  logic [EpochCount-1:0] run_first;
   logic [MinorIndexW-1:0] minor;
   offset_t minor_period;
 
@@ -172,8 +171,7 @@ module ep_sched
       .tick_o        (tick),
       .running_o     (running),
       .epoch_o       (epoch),
-      .first_epoch_o (first_epoch),
-      .first_valid_o (first_valid),
+      .run_first_o   (run_first),
       .minor_o       (minor),
       .minor_period_o(minor_period)
   );
@@ -182,8 +180,7 @@ module ep_sched
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .epoch_i       (epoch),
-      .first_epoch_i (first_epoch),
-      .first_valid_i (first_valid),
+      .run_first_i   (run_first),
       .running_i     (running),
       .enable_i      (cfg_i.enable),
       .minor_i       (minor),

@@ -6,7 +6,7 @@ package ep_sched_pkg;
   // frame epochs, wider than the frame sequence so a walker that lags
   // several frames behind still tells old lists from the next one
   localparam int unsigned EpochW = 4;
-  localparam int unsigned RunAgeW = 3;
+  localparam int unsigned EpochCount = 2 ** EpochW;
   localparam int unsigned ListPtrW = 12;
   localparam int unsigned ListWordW = 32;
   localparam int unsigned FitLeadMin = 8;

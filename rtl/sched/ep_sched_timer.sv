@@ -14,8 +14,7 @@ module ep_sched_timer
     output logic                         tick_o,
     output logic                         running_o,
     output epoch_t                       epoch_o,
-    output epoch_t                       first_epoch_o,
-    output logic                         first_valid_o,
+    output logic       [ EpochCount-1:0] run_first_o,
     output logic       [MinorIndexW-1:0] minor_o,
     output offset_t                      minor_period_o
 );
@@ -29,10 +28,8 @@ chip_time_t start_before_q;
   logic running_d;
   epoch_t epoch_q;
   epoch_t epoch_d;
-  epoch_t first_epoch_q;
-  epoch_t first_epoch_d;
-  logic [RunAgeW-1:0] run_age_q;
-  logic [RunAgeW-1:0] run_age_d;
+  logic [EpochCount-1:0] run_first_q;
+  logic [EpochCount-1:0] run_first_d;
   offset_t now_q;
   offset_t now_d;
   logic [MinorIndexW-1:0] minor_q;
@@ -64,13 +61,12 @@ chip_time_t start_before_q;
     now_d = (now_q == '1) ? now_q : now_q + OffsetW'(1);
     minor_d = minor_q;
     minor_period_d = running_q ? minor_period_q : cfg_i.minor_period;
-    first_epoch_d = running_q ? first_epoch_q : epoch_q + EpochW'(1);
-    run_age_d = run_age_q;
+    run_first_d = run_first_q;
 
     if (tick) begin
       epoch_d = epoch_q + EpochW'(1);
       now_d = '0;
-      run_age_d = !running_q ? '0 : (run_age_q == '1) ? run_age_q : run_age_q + RunAgeW'(1);
+      run_first_d[epoch_d] = !running_q;
       minor_period_d = cfg_i.minor_period;
       if (walk_ahead_i) begin
         minor_d = walk_minor_i;
@@ -86,16 +82,14 @@ chip_time_t start_before_q;
     if (!rst_ni) begin
       running_q <= 1'b0;
       epoch_q <= '0;
-      first_epoch_q <= EpochW'(1);
-      run_age_q <= '0;
+      run_first_q <= '0;
       now_q <= '0;
       minor_q <= '0;
       minor_period_q <= '0;
     end else begin
       running_q <= running_d;
       epoch_q <= epoch_d;
-      first_epoch_q <= first_epoch_d;
-      run_age_q <= run_age_d;
+      run_first_q <= run_first_d;
       now_q <= now_d;
       minor_q <= minor_d;
       minor_period_q <= minor_period_d;
@@ -106,10 +100,7 @@ chip_time_t start_before_q;
   assign tick_o = tick;
   assign running_o = running_q;
   assign epoch_o = epoch_q;
-  assign first_epoch_o = running_q ? first_epoch_q : epoch_q + EpochW'(1);
-
-  // the first frame's epoch is forgotten before the epoch count wraps onto it
-  assign first_valid_o = !running_q || (run_age_q != '1);
+  assign run_first_o = run_first_q;
   assign minor_o = minor_q;
   assign minor_period_o = minor_period_q;
 

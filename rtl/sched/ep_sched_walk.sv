@@ -6,8 +6,7 @@ module ep_sched_walk
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  epoch_t                          epoch_i,
-    input  epoch_t                          first_epoch_i,
-    input  logic                            first_valid_i,
+    input  logic          [ EpochCount-1:0] run_first_i,
     input  logic                            running_i,
     input  logic                            enable_i,
     input  logic          [MinorIndexW-1:0] minor_i,
@@ -84,6 +83,8 @@ module ep_sched_walk
   snapshot_t capture;
   epoch_t cross_epoch;
   logic cross_allowed;
+  logic [MinorIndexW-1:0] ahead_minor;
+  logic [MinorIndexW-1:0] cross_minor;
 
   assign walk_class = entry_class(walk_epoch_q, epoch_i, running_i, enable_i);
   assign slot_class = entry_class(slot_q.epoch, epoch_i, running_i, enable_i);
@@ -133,6 +134,24 @@ module ep_sched_walk
   assign cross_epoch   = walk_epoch_q + EpochW'(1);
   assign cross_allowed = (cross_epoch != epoch_i + EpochW'(1)) || enable_i;
 
+  // minor frame of the list entered
+  // a walker that lags behind a stop and a new start of the frames can count
+  // on from its own frame only within one run, so the current frame takes the
+  // timer's index and a frame that began a run takes 0
+  assign ahead_minor   = running_i ? next_minor(minor_i, minor_count_i) : '0;
+
+  always_comb begin
+    if (cross_epoch == epoch_i + EpochW'(1)) begin
+      cross_minor = ahead_minor;
+    end else if (cross_epoch == epoch_i) begin
+      cross_minor = minor_i;
+    end else if (run_first_i[cross_epoch]) begin
+      cross_minor = '0;
+    end else begin
+      cross_minor = next_minor(walk_minor_q, minor_count_i);
+    end
+  end
+
   always_comb begin
     walk_state_d = walk_state_q;
     walk_epoch_d = walk_epoch_q;
@@ -153,8 +172,7 @@ module ep_sched_walk
         if (enable_i) begin
           walk_state_d = WALK_TABLE;
           walk_epoch_d = epoch_i + EpochW'(1);
-          walk_minor_d = first_valid_i && (epoch_i + EpochW'(1) == first_epoch_i) ? '0 :
-              next_minor(minor_i, minor_count_i);
+          walk_minor_d = ahead_minor;
         end
       end
       WALK_TABLE: begin
@@ -198,8 +216,7 @@ module ep_sched_walk
           if (cross_allowed) begin
             walk_state_d = WALK_TABLE;
             walk_epoch_d = cross_epoch;
-            walk_minor_d = first_valid_i && (cross_epoch == first_epoch_i) ? '0 :
-                next_minor(walk_minor_q, minor_count_i);
+            walk_minor_d = cross_minor;
           end else begin
             walk_state_d = WALK_IDLE;
           end
@@ -355,12 +372,20 @@ module ep_sched_walk
   `EP_ASSERT(WaitMatchesFetch_A, walk_wait_q |-> (fetch_q != FETCH_IDLE))
   `EP_ASSERT(WalkerNotAheadTwice_A,
              (walk_state_q != WALK_IDLE) |-> (walk_epoch_q != epoch_i + EpochW'(2)))
+  `EP_ASSERT(WalkerMinorCurrent_A,
+             (walk_state_q != WALK_IDLE) && (walk_epoch_q == epoch_i) |-> (walk_minor_q == minor_i))
   `EP_ASSERT_KNOWN(ReqKnown_A, ram_req_o.req)
   `EP_ASSERT_KNOWN(SlotValidKnown_A, slot_valid_q)
   `EP_COVER(ListRowCached_C, (walk_state_q == WALK_ENTRY) && cache_valid_q)
   `EP_COVER(CrossAhead_C,
             (walk_state_q == WALK_END) && (walk_class == ENTRY_CURRENT) && cross_allowed)
   `EP_COVER(WalkDropped_C, walk_drop)
+  `EP_COVER(
+      CrossIntoStopped_C,
+      (walk_state_q == WALK_END) && (walk_class == ENTRY_STALE) && (cross_epoch == epoch_i) && !running_i)
+  `EP_COVER(
+      CrossIntoRunStart_C,
+      (walk_state_q == WALK_END) && (cross_epoch != epoch_i) && (cross_epoch != epoch_i + EpochW'(1)) && run_first_i[cross_epoch])
   `EP_COVER(SlotDropped_C, slot_valid_q && (slot_class == ENTRY_DROP))
 
 endmodule
