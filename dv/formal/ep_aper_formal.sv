@@ -40,7 +40,6 @@ module ep_aper_formal
   snapshot_t head_snap;
   logic head_flushed;
   logic head_fits;
-  logic head_pending;
 
   logic [AperPlaceW-1:0] count_model;
   logic [AperCountW-1:0] queued_model;
@@ -81,7 +80,6 @@ module ep_aper_formal
       .head_snap_o    (head_snap),
       .head_flushed_o (head_flushed),
       .head_fits_o    (head_fits),
-      .head_pending_o (head_pending),
       .head_take_i    (head_take_i),
       .head_fly_i     (head_fly_i),
       .head_pop_i     (head_pop_i),

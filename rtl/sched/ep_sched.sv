@@ -37,7 +37,7 @@ module ep_sched
   `include "ep_assert.svh"
 
   localparam int unsigned LatenessW = OffsetW + 2;
-  localparam int unsigned DeferMargin = 32;
+  localparam int unsigned AcceptLead = 64;
 
   // frame time base
   frame_t frame;
@@ -69,7 +69,6 @@ module ep_sched
   snapshot_t head_snap;
   logic head_flushed;
   logic head_fits;
-  logic head_pending;
   logic head_take;
   logic head_fly;
   logic head_pop;
@@ -80,7 +79,6 @@ module ep_sched
   entry_class_e walk_class;
   logic limit_known;
   offset_t limit;
-  logic limit_far_q;
 
   // offer held until taken
   logic offer_valid_q;
@@ -149,6 +147,8 @@ module ep_sched
   logic accept;
   logic idle;
   logic sched_skip;
+  logic sched_due;
+  offset_t slot_start;
   logic sched_run;
   entry_class_e offer_class;
   entry_class_e flight_class;
@@ -229,7 +229,6 @@ module ep_sched
       .head_snap_o    (head_snap),
       .head_flushed_o (head_flushed),
       .head_fits_o    (head_fits),
-      .head_pending_o (head_pending),
       .head_take_i    (head_take),
       .head_fly_i     (head_fly),
       .head_pop_i     (head_pop),
@@ -242,6 +241,7 @@ module ep_sched
   assign walk_class = entry_class(walk_epoch, epoch, running, cfg_i.enable);
   assign offer_class = entry_class(offer_epoch_q, epoch, running, cfg_i.enable);
   assign flight_class = entry_class(flight_epoch_q, epoch, running, cfg_i.enable);
+  assign slot_start = slot.out_of_order ? '0 : slot.offset;
 
   // next fixed start of the current frame, or the frame end when none is left
   always_comb begin
@@ -250,7 +250,7 @@ module ep_sched
     if (slot_valid) begin
       if (slot_class == ENTRY_CURRENT) begin
         limit_known = 1'b1;
-        limit = slot.out_of_order ? '0 : slot.offset;
+        limit = slot_start;
       end else if (slot_class == ENTRY_AHEAD) begin
         limit_known = 1'b1;
       end
@@ -260,13 +260,17 @@ module ep_sched
     end
   end
 
-  // a scheduled offer waits while the aperiodic head is still captured and
-  // checked, so that a head that fits is not shut out until that message ends
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_far_q <= 1'b0;
+  // hold a scheduled entry in the slot until AcceptLead clocks before its
+  // start to keep the retry engine free for an aperiodic head that fits first,
+  // taking the next frame to begin at MINOR_PERIOD
+  always_comb begin
+    if (slot_class == ENTRY_CURRENT) begin
+      sched_due = ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >= {1'b0, slot_start});
+    end else if (running) begin
+      sched_due = ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >=
+                   {1'b0, minor_period} + {1'b0, slot_start});
     end else begin
-      limit_far_q <= limit_known && (({1'b0, frame.now} + (OffsetW + 1)'(DeferMargin)) < {1'b0, limit});
+      sched_due = 1'b1;
     end
   end
 
@@ -274,8 +278,8 @@ module ep_sched
   assign accept = offer_valid_q && offer_ready_i;
   assign idle = !offer_valid_q && !retry_busy_i && !flight_q;
   assign sched_skip = slot_valid && (slot_class == ENTRY_STALE);
-  assign sched_run = slot_valid && (slot_class inside {ENTRY_CURRENT, ENTRY_AHEAD}) &&
-      !late_valid_q && !order_valid_q && !(head_pending && limit_far_q);
+  assign sched_run = slot_valid && (slot_class inside {ENTRY_CURRENT, ENTRY_AHEAD}) && sched_due &&
+      !late_valid_q && !order_valid_q;
   assign slot_take = idle && (sched_skip || (sched_run && !head_go));
   assign head_take = idle && !sched_skip && head_go;
 
@@ -299,7 +303,7 @@ module ep_sched
       offer_d.timing = slot.snap.timing;
       offer_d.target.asap = 1'b0;
       offer_d.target.frame = slot.epoch[FrameSeqW-1:0];
-      offer_d.target.offset = slot.out_of_order ? '0 : slot.offset;
+      offer_d.target.offset = slot_start;
       offer_aperiodic_d = 1'b0;
       offer_epoch_d = slot.epoch;
       offer_offset_d = slot.offset;
@@ -565,6 +569,13 @@ module ep_sched
   assign event_valid_o = event_valid_q;
   assign event_o = event_q;
 
+  // frame time of a scheduled offer's start
+`ifndef SYNTHESIS
+  logic [OffsetW:0] offer_start;
+  assign offer_start = {1'b0, offer_o.target.offset} +
+      ((offer_class == ENTRY_CURRENT) ? '0 : {1'b0, minor_period});
+`endif
+
   // offers and withdrawal
   `EP_ASSERT(OfferStable_A, offer_valid_o && !offer_ready_i |=> offer_valid_o && $stable(offer_o))
   `EP_ASSERT(OneOfferOutstanding_A, offer_valid_o |-> !flight_q)
@@ -582,6 +593,10 @@ module ep_sched
       SkipOnlyStale_A,
       offer_valid_o && !offer_o.aperiodic && (offer_o.kind != OFFER_RUN) |-> (offer_class == ENTRY_STALE))
   `EP_ASSERT(ScheduledNeverAsap_A, offer_valid_o && !offer_o.aperiodic |-> !offer_o.target.asap)
+  `EP_ASSERT(ScheduledOfferLead_A,
+             offer_valid_o && !$past(offer_valid_o)
+             && !offer_o.aperiodic && (offer_o.kind == OFFER_RUN) && running && !$past(tick)
+             |-> ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >= offer_start))
 
   // events
   `EP_ASSERT(EventStable_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
@@ -595,6 +610,8 @@ module ep_sched
   `EP_ASSERT_KNOWN(PushReadyKnown_A, push_ready_o)
 
   `EP_COVER(AperiodicBeforeScheduled_C, head_take && slot_valid && (slot_class == ENTRY_CURRENT))
+  `EP_COVER(AperiodicBeforeAhead_C,
+            head_take && slot_valid && (slot_class == ENTRY_AHEAD) && running)
   `EP_COVER(ScheduledAhead_C, accept && !offer_aperiodic_q && (offer_class == ENTRY_AHEAD))
   `EP_COVER(WithdrawMeetsStart_C, withdraw_o && started_i)
   `EP_COVER(RequeueWithdraw_C, withdraw_requeue_o && flight_aperiodic_q)

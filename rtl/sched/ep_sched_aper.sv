@@ -30,7 +30,6 @@ module ep_sched_aper
     output snapshot_t                     head_snap_o,
     output logic                          head_flushed_o,
     output logic                          head_fits_o,
-    output logic                          head_pending_o,
     input  logic                          head_take_i,
     input  logic                          head_fly_i,
     input  logic                          head_pop_i,
@@ -80,7 +79,6 @@ module ep_sched_aper
   offset_t limit_q;
   logic check_valid_q;
   logic fits_q;
-  logic [1:0] settle_q;
   logic [GapW:0] release_left;
   logic [GapW:0] lead;
 
@@ -277,14 +275,12 @@ module ep_sched_aper
       limit_q <= '0;
       check_valid_q <= 1'b0;
       fits_q <= 1'b0;
-      settle_q <= '0;
     end else begin
       earliest_q <= FitSumW'(now_i) + FitSumW'(lead);
       need_q <= (head_kind_o == OFFER_RUN) ? span_q : '0;
       limit_q <= limit_i;
       check_valid_q <= head_active && running_i && limit_known_i && !tick_i;
       fits_q <= check_valid_q && !tick_i && (earliest_q + FitSumW'(need_q) <= FitSumW'(limit_q));
-      settle_q <= !head_active ? '0 : (settle_q == 2'd2) ? settle_q : settle_q + 2'd1;
     end
   end
 
@@ -309,11 +305,6 @@ module ep_sched_aper
   assign head_snap_o = head_snap_q;
   assign head_flushed_o = head_flushed;
   assign head_fits_o = fits_q;
-
-  // head still being captured or checked
-  assign head_pending_o = aper_enable_i && running_i && (held != '0) &&
-      ((head_state_q inside {HEAD_EMPTY, HEAD_FETCH, HEAD_SPAN}) ||
-       ((head_state_q == HEAD_READY) && (settle_q != 2'd2)));
 
   // queue places and owed skip ends
   `EP_ASSERT(QueuedNotOver_A, queued_q <= AperCountW'(AperDepth))
