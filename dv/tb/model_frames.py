@@ -11,6 +11,10 @@ FIT_LEAD = 8
 # of the moment the block may take the message
 ARM_SLACK = 64
 
+# a scheduled entry is offered to the retry engine no earlier than this many
+# clocks before its start, so a head can run ahead of it until then
+OFFER_LEAD = 64
+
 # places shared by queued entries and flushed entries whose ends have not
 # passed the retry engine
 SHARED_PLACES = 32
@@ -78,6 +82,7 @@ class FrameModel(Model):
         self.engine_busy = []
         self.held_ends = []
         self.armed_at = None
+        self.ahead_base = None
 
     # register snapshots
 
@@ -414,7 +419,11 @@ class FrameModel(Model):
         self.capture_head(ticks[0] if ticks else enable)
         self.overran = False
         self.last_scheduled = None
-        self.armed_at = None
+
+        # frame 0's first entry is offered at once while frames wait
+        free = max([enable] + [end for _, end in self.engine_busy])
+        self.armed_at = free if ticks and free < ticks[0] else None
+        self.ahead_base = None
         self.minor_count = self.settings_at(ticks[0] if ticks else enable).minor_count
         for frame in range(count):
             t0 = ticks[frame]
@@ -461,7 +470,9 @@ class FrameModel(Model):
             if limit is not None and now >= limit:
                 break
             self.deliver(now)
-            if aperiodic and self.queue and self.queue[0].captured is not None:
+            held = position < len(entries) and self.armed_at is not None and self.ahead_base is None
+            waiting = aperiodic and self.queue and self.queue[0].captured is not None
+            if waiting and not held:
                 bound = entries[position][1] if position < len(entries) else settings.minor_period
                 if self.fits(self.queue[0], now, t0, bound):
                     if self.run_head(now, t0, bound) is not None:
@@ -470,6 +481,13 @@ class FrameModel(Model):
             if position < len(entries):
                 index, offset = entries[position]
                 out_of_order = previous is not None and offset < previous
+                if aperiodic and not waiting and not held and not out_of_order:
+                    offer = self.acceptance(t0, offset, False, now)
+                    arrivals = [time for time, kind, _ in self.queue_events
+                                if kind == "push" and now < time < offer and (limit is None or time < limit)]
+                    if arrivals:
+                        self.free = min(arrivals)
+                        continue
                 previous = offset
                 if not self.run_entry(frame, t0, limit, index, offset, out_of_order, now):
                     break
@@ -480,6 +498,7 @@ class FrameModel(Model):
             ahead = any(lists[number] for number in range(min(len(lists), self.minor_count)))
             if ahead and self.armed_at is None:
                 self.armed_at = now
+            self.ahead_base = t0 + settings.minor_period
             if aperiodic and self.queue and self.queue[0].captured is not None:
                 break
             arrivals = [time for time, kind, _ in self.queue_events
@@ -505,7 +524,7 @@ class FrameModel(Model):
         earliest = now if out_of_order else max(target, now)
         message = Message(index, descriptor, True, frame=frame, target=target, out_of_order=out_of_order)
         message.snapshot = self.settings_at(self.walk_time)
-        message.accepted = now if self.armed_at is None else self.armed_at
+        message.accepted = self.acceptance(t0, offset, out_of_order, now)
         registers = self.settings
         self.settings = message.snapshot
         self.settle_unasked(earliest)
@@ -513,13 +532,24 @@ class FrameModel(Model):
         self.settings = registers
         if limit is not None and start > limit:
             return False
-        self.walk_time = now
+        self.walk_time = message.accepted
         self.armed_at = None
         if out_of_order:
             self.arm_slack = ARM_SLACK
         self.run(message, earliest)
         self.last_scheduled = message
         return True
+
+    def acceptance(self, t0, offset, out_of_order, now):
+        """When the engine takes a scheduled entry: once it is free, and not
+        before OFFER_LEAD ahead of its start, which for an entry of the next
+        frame counts from MINOR_PERIOD of the current one. An out-of-order
+        entry, and frame 0's first while frames wait, are taken at once."""
+        free = now if self.armed_at is None else self.armed_at
+        if out_of_order or (self.armed_at is not None and self.ahead_base is None):
+            return free
+        base = t0 if self.armed_at is None else min(self.ahead_base, t0)
+        return max(free, base + offset - OFFER_LEAD)
 
     def run_unscheduled(self, now, until=None, aperiodic=True):
         """ENABLE clear: queued entries run as soon as they can."""
