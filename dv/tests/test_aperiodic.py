@@ -5,8 +5,8 @@ import cocotb
 from axi import OKAY, SLVERR
 from bench import start_log_reader
 from bus import SYNC_HALF, WORD
-from frames import (check_run, finish, good_rts, inject_status, open_scenario, plain, predict, rng_for, settle,
-                    span, start_deviations, verify)
+from frames import (END_CODES, check_end_order, check_run, finish, good_rts, inject_status, open_scenario, plain,
+                    predict, rng_for, settle, span, start_deviations, verify)
 from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
 from model_frames import FIT_LEAD
 from monitors import read_counters
@@ -418,8 +418,8 @@ def never_fits_settings():
 @cocotb.test()
 async def oversized_head_ahead_of_a_normal_entry(dut):
     """A head whose worst case plus GAP is one clock over MINOR_PERIOD fails as NEVER_FITS when it is captured,
-    its end is recorded once the fixed entry armed meanwhile has ended, and the entry behind it runs in the next
-    gap it fits."""
+    after the only entry of the frame, and the entry behind it fits in the rest of the frame and runs there, ahead
+    of the next frame's entry, which is already captured."""
     rng = rng_for(23)
     bench, scenario = await open_scenario(dut, "oversized_head_ahead_of_a_normal_entry", minor_count=2,
                                           **never_fits_settings())
@@ -485,6 +485,79 @@ async def head_that_fits_no_gap_times_out(dut):
     checker.check()
 
 
+# heads after the last entry of a frame
+
+# a mode code without data takes at most 3456 clocks at TIMEOUT 896, so in a
+# frame of 12000 clocks a head fits when checked by frame time 8416, and
+# ahead of an entry at offset 4000 when checked by 416
+SHORT_PERIOD = 12_000
+
+
+async def heads_beside_the_next_frames_entry(dut, name, seed, lists, pushes, frames, places):
+    """Mode codes without data over short frames: `lists` holds (index,
+    offset) for each minor frame and `pushes` (frame, frame time, index) for
+    the heads. Each head must start in the frame and before the frame time
+    that `places` gives it, every fixed entry within a clock of its offset,
+    and APER_STATUS 2000 clocks after each push must match the model."""
+    rng = rng_for(seed)
+    bench, scenario = await open_scenario(dut, name, minor_period=SHORT_PERIOD, minor_count=len(lists), gap=128,
+                                          timeout=896)
+    good_rts(scenario, rng)
+    indices = sorted({index for entries in lists for index, _ in entries} | {index for _, _, index in pushes})
+    for index in indices:
+        scenario.add(index, make_descriptor(scenario, rng, "mode", 1 + index, index & 1))
+    for minor, entries in enumerate(lists):
+        for index, offset in entries:
+            scenario.schedule(minor, index, offset)
+    await scenario.load()
+    await scenario.begin(frames, aperiodic=True)
+
+    times, statuses = [], []
+    for frame, offset, index in pushes:
+        await bench.wait_until(scenario.ticks[frame] + offset)
+        await scenario.host.reg_write(REGS.APER_PUSH, index)
+        times.append((bench.axi.last_write_time, index))
+        await bench.wait_until(times[-1][0] + 2000)
+        statuses.append((bench.now(), await scenario.host.reg_read(REGS.APER_STATUS)))
+    await finish(scenario)
+    model = await check_run(scenario, pushes=times)
+
+    checker = scenario.checker
+    for time, value in statuses:
+        checker.equal(value, model.queue_length(time), f"APER_STATUS at {time}")
+    check_end_order(checker, model, scenario.log.entries)
+    for index, (frame, before) in places.items():
+        command1 = scenario.descriptors[index].command1
+        seen = [start - scenario.ticks[frame] for _, start, item in bench.starts()
+                if item.words and item.words[0].data == command1]
+        checker.expect(len(seen) == 1 and 0 <= seen[0] < before,
+                       f"head {index}: starts at {seen} from T0 of frame {frame}, expected one before {before}")
+    deviations = start_deviations(scenario)
+    worst = max(abs(deviation) for deviation in deviations)
+    checker.expect(worst <= 1, f"a fixed start was {worst} clocks off T0 + offset")
+    checker.check()
+
+
+@cocotb.test()
+async def head_fits_after_the_last_entry_of_the_frame(dut):
+    """MINOR_COUNT 1 and one fixed mode code at offset 1000; a mode code pushed at frame time 5000, once the fixed
+    one has ended, fits before MINOR_PERIOD and must start in the same frame, although the next frame's entry is
+    already captured."""
+    await heads_beside_the_next_frames_entry(
+        dut, "head_fits_after_the_last_entry_of_the_frame", 25, [[(1, 1000)]], [(0, 5000, 2)], 2,
+        {2: (0, SHORT_PERIOD)})
+
+
+@cocotb.test()
+async def heads_fit_while_the_next_frames_entry_waits(dut):
+    """MINOR_COUNT 2 with one fixed mode code in each frame, at 1000 and 4000. Head 2 fits after frame 0's entry,
+    head 4, pushed late in frame 0, fits only before frame 1's entry at 4000, and head 5 fits after frame 1's entry
+    while frame 2's waits; each starts there and every fixed entry keeps its offset."""
+    await heads_beside_the_next_frames_entry(
+        dut, "heads_fit_while_the_next_frames_entry_waits", 26, [[(1, 1000)], [(3, 4000)]],
+        [(0, 5000, 2), (0, 9500, 4), (1, 8000, 5)], 3, {2: (0, SHORT_PERIOD), 4: (1, 4000), 5: (1, SHORT_PERIOD)})
+
+
 # flushes that free the queue's places
 
 LONG_OFFSET = 2000
@@ -493,7 +566,6 @@ QUEUE_AT = 6000
 FLUSH = ("flush",)
 RETRIES = 1000
 STATUS = ("status",)
-END_CODES = (REGS.EV_END_COMPLETED, REGS.EV_END_FAILED, REGS.EV_END_SKIPPED)
 
 
 def pushes(indices):
@@ -563,12 +635,6 @@ def check_queue(checker, model, seen):
                 checker.equal(value, OKAY if taken[time] else SLVERR, f"push of {index} at {time}: response")
         elif kind == "status":
             checker.equal(value, model.queue_length(time), f"APER_STATUS at {time}")
-
-
-def check_end_order(checker, model, entries):
-    predicted = [(event.code, event.index) for event in model.expected_events() if event.code in END_CODES]
-    logged = [(entry.code, entry.index) for entry in entries if entry.code in END_CODES]
-    checker.equal(logged, predicted, "end records in log order")
 
 
 def bus_order(scenario):
@@ -651,16 +717,18 @@ def statuses(seen):
     return [value for kind, _, _, value in seen if kind == "status"]
 
 
-def check_flushed_and_new(scenario, flushed, new, fixed=1):
+def check_flushed_and_new(scenario, flushed, new, fixed=1, later=0):
     """Each flushed push ends once as skipped with no attempt, then each new
-    push runs once, in push order, after the `fixed` fixed messages."""
+    push runs once, in push order, after the `fixed` fixed messages and
+    before `later` more."""
     checker = scenario.checker
     entries = scenario.log.entries
     skipped = [index for index, code in end_records(entries) if code == REGS.EV_END_SKIPPED]
     completed = [index for index, code in end_records(entries) if code == REGS.EV_END_COMPLETED]
+    order = [1] * fixed + list(new) + [1] * later
     checker.equal(skipped, list(flushed), "END_SKIPPED records in order")
-    checker.equal(completed, [1] * fixed + list(new), "END_COMPLETED records in order")
-    checker.equal(bus_order(scenario), [1] * fixed + list(new), "descriptors on the bus in order")
+    checker.equal(completed, order, "END_COMPLETED records in order")
+    checker.equal(bus_order(scenario), order, "descriptors on the bus in order")
     counts = {}
     for index in list(flushed) + list(new):
         counts[index] = counts.get(index, 0) + 1
@@ -671,7 +739,7 @@ def check_flushed_and_new(scenario, flushed, new, fixed=1):
         checker.equal(after["outcome"], 0 if index in new else SKIPPED, f"descriptor {index}: last outcome")
     counters = scenario.counters
     checker.equal(counters["skipped"], len(flushed), "CNT_SKIPPED")
-    checker.equal(counters["completed"], fixed + len(new), "CNT_COMPLETED")
+    checker.equal(counters["completed"], fixed + len(new) + later, "CNT_COMPLETED")
 
 
 @cocotb.test()
@@ -782,15 +850,20 @@ async def second_flush_right_after_the_first(dut):
 async def flush_while_earlier_flushed_ends_are_owed(dut):
     """During a 32-word BC-RT a full queue is flushed, refilled and flushed again, so 32 flushed ends are owed:
     a third set of sixteen pushes is refused while they are owed and taken once the long message has ended. The
-    next frame's fixed entry is then armed, so the third set runs after it in the second frame."""
+    third set fits in the rest of the first frame and runs there, ahead of the second frame's fixed entry, which
+    is already captured."""
     first, second, third = range(10, 26), range(40, 56), range(70, 86)
     scenario, model, seen = await flush_in_frame(
         dut, "flush_while_earlier_flushed_ends_are_owed", pushes(first) + [FLUSH] + pushes(second)
         + [FLUSH, STATUS] + pushes(third) + [STATUS, ("wait", 50_000)] + pushes(third) + [STATUS], frames=2)
     checker = scenario.checker
     checker.equal(responses(seen), [OKAY] * 32 + [SLVERR] * 16 + [OKAY] * 16, "push responses")
-    checker.equal(statuses(seen), [0, 0, 16], "APER_STATUS")
-    check_flushed_and_new(scenario, list(first) + list(second), third, fixed=2)
+    last_read = [time for kind, time, _, _ in seen if kind == "status"][-1]
+    command1 = scenario.descriptors[third[0]].command1
+    begun = sum(1 for _, start, item in scenario.bench.starts()
+                if start <= last_read and item.words and item.words[0].data == command1)
+    checker.equal(statuses(seen), [0, 0, 16 - begun], "APER_STATUS")
+    check_flushed_and_new(scenario, list(first) + list(second), third, later=1)
     await judge(scenario, model, seen)
 
 
