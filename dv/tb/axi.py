@@ -72,11 +72,6 @@ class AxiLite:
         self.last_write_time = None
         self.errors = []
 
-    def drop_valids_at_reset(self, on=True):
-        """From now on the testbench top drops AWVALID, WVALID and ARVALID
-        as rst_n falls, as an AXI4 manager may."""
-        self.engine["reset_drop"].value = int(on)
-
     def idle(self):
         for name in ("awvalid", "wvalid", "bready", "arvalid", "rready"):
             self.port[name].value = 0

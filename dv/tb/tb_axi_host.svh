@@ -70,21 +70,6 @@
     host_read_waited = 0;
   end
 
-  // A manager must drive its valids low while reset is asserted, and AXI4
-  // lets it drop them as reset falls, in the middle of a transfer. When
-  // python sets host_reset_drop the master does so.
-  logic host_reset_drop;
-
-  initial host_reset_drop = 1'b0;
-
-  always @(negedge rst_n) begin
-    if (host_reset_drop) begin
-      s_axi_awvalid <= 1'b0;
-      s_axi_wvalid  <= 1'b0;
-      s_axi_arvalid <= 1'b0;
-    end
-  end
-
   // The python driver raises a transfer's valids after an edge and then
   // moves go. From the next edge on the handshakes are sampled as they stood
   // before the edge and the valids and readies are driven with nonblocking

@@ -223,7 +223,7 @@ async def valids_dropped_as_reset_falls(dut):
     dut = bench.dut
     checker = scenario.checker
     port = bench.axi.port
-    bench.axi.drop_valids_at_reset()
+    bench.axi.drop_at_reset()
     for write in (False, True):
         kind = "write" if write else "read"
         channel = "aw" if write else "ar"
