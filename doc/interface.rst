@@ -65,7 +65,7 @@ Start        the first cycle in which ``tx_inh_o`` of the bus is low, with the
 Response     ``S`` of a status word minus ``P`` (or ``P2``)
 time
 End          the first idle cycle after a transmitted word; ``S + 1184`` for a
-             received word
+             received word, also for one that an idle line cuts short
 ============ ===============================================================
 
 Bus signalling
@@ -83,8 +83,10 @@ gap. Half-bits are exactly 32 clocks.
 The block never transmits on both buses at once. It never starts a
 transmission while a response is arriving, that is, when the first edge of a
 response reached the pins at least the decoder's input latency (6 clocks)
-before the start. It never cuts its own transmission, except by the
-fail-safe.
+before the start, on an idle line or no later than 185 clocks after the onset
+of the activity it follows. A response that begins later on a line that has
+stayed active holds the start from its sync confirmation. The block never
+cuts its own transmission, except by the fail-safe.
 
 Receiver
 ~~~~~~~~
@@ -129,14 +131,25 @@ faulty response is too long (bits after its parity), a retry keeps ``GAP``
 after the line goes idle, and any other start keeps ``GAP`` after that
 word's End (``S + 1184``).
 
-A start is held for at most one sync decision time (193 clocks) after a
-line-activity onset on either bus that is not the block's own echo, and,
-once a valid sync is confirmed, until that response ends (19 clocks after the
-line goes idle). After an RT-RT attempt, a status from its transmitting RT
-that no window accepted also holds the start through the receiving RT's
-window that follows it, as "Outcome of one attempt" states. Activity that fails to form a sync releases the hold. A
-start that is held by an onset in the decision time before its release is
-therefore later than ``reference + GAP``.
+A line-activity onset on either bus that is not the block's own echo holds
+a start until 19 clocks after the line goes idle, for at most one sync
+decision time (193 clocks) while the line stays active. When the line is
+still active at the end of that time, the hold lasts until the bus level then
+on the line ends, 7 clocks after the crossing that ends it reaches the pins
+or 19 clocks after the line goes idle. When that level is the first half of
+a sync, the hold lasts until the sync is confirmed or its second half fails.
+A level longer than 123 clocks is no sync half, and it ends the hold 131
+clocks after its first edge. The longest hold by activity that confirms no
+sync therefore ends about 391 clocks after its onset.
+
+Once a valid sync is confirmed, the start is held until that response ends,
+19 clocks after the line goes idle, and never before ``End + 2`` of its last
+word, the cycle in which that End reaches the gap timers. The second bound is
+the later one when the line goes idle inside the last word. After an RT-RT
+attempt, a status from its transmitting RT that no window accepted also holds
+the start through the receiving RT's window that follows it, as "Outcome of
+one attempt" states. A start whose gap release falls in a hold is therefore
+later than ``reference + GAP``.
 
 Message descriptors
 -------------------
@@ -366,8 +379,10 @@ the same bus and later retries alternate.
 A retry is armed as soon as the failed attempt's outcome is known and starts
 at its gap release, unless a start hold applies. After a no-response the
 release is ``GAP`` after the later of ``D`` and the end of the last word on
-either bus, and after a faulty response it is ``GAP`` after the end of that
-response. Each retried failure is logged as ``ATTEMPT_FAILED``.
+either bus. After a faulty response it is ``GAP`` after the End of the
+response's last word, also when an idle line cuts that word short, and
+``GAP`` after the line goes idle when that word is too long. Each retried
+failure is logged as ``ATTEMPT_FAILED``.
 
 Bus health
 ----------

@@ -220,14 +220,24 @@ Module                   Contents
 * ``word_valid`` pulses once per received word, valid or not, with its data,
   error flags, sync type, tag and a flag that says it followed the previous
   word with no gap.
-* ``hold`` is high for at most one sync decision time after a line-activity
-  onset that is not the block's own echo, and from a confirmed sync until the
-  response ends.
+* ``hold`` is high from a line-activity onset that is not the block's own
+  echo until the line goes idle, for at most one sync decision time while the
+  line stays active. Past that time it stays high until the level then on
+  the line has ended or the sync it began is decided. It is also high from a
+  confirmed sync until the response ends, and while a confirmed word's
+  ``end`` pulse is still due.
 * ``receiving`` is high from a confirmed sync until the response ends.
 * ``end`` pulses ``DecEndDelay`` cycles after the pin time of each received
   word's end (mid-sync plus 1184).
 * ``blank`` (the own encoder's ``active``) makes the decoder ignore its input
   while the encoder transmits and for ``DecBlankClks`` after.
+
+``make synth-unit`` synthesizes the decoder as a top of its own, and ``make
+equiv-unit`` proves such a netlist equal to the decoder's RTL, both starting
+from reset. A netlist of the current decoder has been proved equal to the
+current RTL. The decoders from before the split into three modules and
+before the change of the tag arithmetic lack the present hold rules, and
+they differ from it at ``hold_o``.
 
 Half-bit grid and bit decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

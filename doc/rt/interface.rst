@@ -189,16 +189,20 @@ limit leaves time to see an extra data word: a word that follows the last
 expected one contiguously starts at ``P + 32``, and its sync is confirmed
 about ``P + 210``, before the earliest reply start of ``P + 224``.
 
-The RT never starts a transmission on a bus whose line is active with
-another sender. A line-activity onset on the message's bus between ``P`` and
-the reply start holds the reply until the decoder decides. A confirmed sync
-ends the message as ``WORD_COUNT`` with no reply, and the word is handled
-like any other word (a command for this RT is served). Activity that fails
-to form a sync releases the hold, at the latest one sync decision time (193
-clocks) after its onset, as in the bus controller. An onset that reaches the
-pins less than the decoder's input latency (6 clocks) before the reply start
-does not hold the reply. The reply then starts at once and the message ends
-as ``LATE_REPLY`` if ``R - P`` exceeds ``RESP_DELAY + 1``.
+The RT does not start a transmission on a bus whose line is active with
+another sender, within the decoder's decision hold. A line-activity onset on
+the message's bus between ``P`` and the reply start holds the reply until the
+decoder decides. A confirmed sync ends the message as ``WORD_COUNT`` with no
+reply, and the word is handled like any other word (a command for this RT is
+served). Activity that fails to form a sync releases the hold 19 clocks after
+the line goes idle. If the line is still active one sync decision time (193
+clocks) after the onset, the hold is released when the bus level then on the
+line ends without beginning a sync, with the bounds that the bus controller's
+interface specification gives under "Starts and holds". An onset that
+reaches the pins less than the decoder's input latency (6 clocks) before the
+reply start does not hold the reply. The reply starts as soon as the hold is
+released, and the message ends as ``LATE_REPLY`` if ``R - P`` exceeds
+``RESP_DELAY + 1``.
 
 A broadcast is complete once the line has gone idle after its last word. A
 sync confirmed after that belongs to the next message and does not end the
