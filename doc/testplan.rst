@@ -54,7 +54,6 @@ Transfers and responses
      - ``attempt_cg.broadcast_silent``, ``attempt_cg.silent_outcome``
    * - the response time reported for a word in a silent window
      - ``test_closure.response_time_of_a_word_in_a_silent_window``
-       (fails, see below)
      - ``attempt_cg.silent_outcome``
    * - a broadcast RT-RT whose transmitting RT is silent or late, and a mode
        code with BC data to a silent or late RT
@@ -62,7 +61,6 @@ Transfers and responses
      - ``attempt_cg.broadcast_rt_rt``, ``attempt_cg.unicast``
    * - the retry after a late transmitting RT of a broadcast RT-RT
      - ``test_closure.late_sender_of_a_broadcast_rt_rt_holds_the_retry``
-       (fails, see below)
      - ``event_cg.code.late_response``
    * - a response of 64 and 72 words to an RT-BC of 32
      - ``test_closure.response_longer_than_the_word_counter``
@@ -141,6 +139,18 @@ Retry and bus choice
    * - late response onsets swept around the retry start
      - ``test_retry.late_response_onsets_swept_around_retry_start``
      - ``event_cg.code.late_response``, ``event_cg.code.attempt_failed``
+   * - three pulses of 24 to 40 clocks running into a status that no
+       attempt asked for, its sync beginning 170 clocks before a scheduled
+       start, on the start's bus and on the other, hold the start until
+       ``GAP`` after that word's End
+     - ``test_corners.start_held_by_a_status_behind_short_pulses``
+     - ``event_cg.code.late_response``
+   * - a status or last data word cut 0 to 16 bits after its sync, retried
+       or with a message queued behind, at ``GAP`` of 200, 600 and 1000. The
+       next start is at ``S + 1184 + GAP`` and never less than ``GAP`` after
+       the line goes idle
+     - ``test_retry.gap_after_a_response_cut_short``
+     - ``word_cg.bit_count``, ``bus_cg.retry_cause``
    * - a window with no response decided at ``D + 82`` for every
        ``TIMEOUT``, from 0 to 4095
      - ``test_retry.no_response_end_tagged_alike_for_every_timeout``
@@ -149,7 +159,6 @@ Retry and bus choice
        end of the last word can come after ``D``
      - ``test_retry.retry_after_silence_starts_at_gap_release_for_short_timeouts``,
        ``test_retry.retry_after_late_sender_and_silent_receiver_for_short_timeouts``
-       (a known failure)
      - none, because the tests measure start times
 
 Bus health
@@ -221,6 +230,13 @@ Frame scheduler
    * - ``ENABLE`` cleared and set again while a message runs with entries of
        its frame behind it
      - ``test_closure.enable_cleared_and_set_again_while_a_message_runs``
+     - ``end_cg.scheduled.skipped``, ``c_frames_begin``
+   * - ``ENABLE`` cleared, set again with a later ``START_TIME`` and cleared
+       once more while one 32-word message spans the restart, the second
+       clear at four points of the restarted frame 0. Each entry of that
+       frame is skipped once, after the message, and frames 1 and 2 end
+       nothing
+     - ``test_sched.enable_cleared_again_after_a_restart_inside_one_message``
      - ``end_cg.scheduled.skipped``, ``c_frames_begin``
    * - the first tick swept across the ``ENABLE`` write
      - ``test_closure.first_tick_swept_across_the_enable_write``
@@ -315,6 +331,13 @@ Aperiodic messages
      - ``test_aperiodic.oversized_head_ahead_of_a_normal_entry``,
        ``test_aperiodic.head_that_fits_no_gap_times_out``
      - ``end_cg.aperiodic.never_fits``, ``end_cg.aperiodic.fit_timeout``
+   * - a head that fits after the last entry of its frame starts in that
+       frame, and a head pushed too late for its frame starts at the next
+       tick ahead of that frame's entry, while the next frame's entry is
+       already captured
+     - ``test_aperiodic.head_fits_after_the_last_entry_of_the_frame``,
+       ``test_aperiodic.heads_fit_while_the_next_frames_entry_waits``
+     - ``c_aperiodic_in_frame``
 
 Host access and message RAM
 ---------------------------
@@ -329,6 +352,10 @@ Host access and message RAM
    * - register reset values, masks, clamps and access types
      - ``test_host.register_reset_values_and_access``
      - ``c_write_refused``
+   * - ``VERSION`` gives major 1 and minor 1 with bits 31:16 zero, and the
+       register header gives the same value
+     - ``test_host.version_gives_the_released_version``
+     - none
    * - refused accesses change nothing, ``ENABLE`` during the health clear
        included
      - ``test_host.refused_accesses_change_nothing``
@@ -390,6 +417,12 @@ Reset
        ``test_resets.reset_during_axi_write``,
        ``test_resets.reset_during_descriptor_commit``
      - ``c_reset_with_response_pending``, ``c_reset_during_commit``
+   * - reads and writes presented back to back with their responses held
+       back, the master dropping its valids as ``rst_ni`` falls for 2 to 4
+       clocks. No assertion fires, no held response comes, and an access in
+       the first cycle after reset is served
+     - ``test_reset.valids_dropped_as_reset_falls``
+     - ``c_reset_with_response_pending``
    * - an access in the first cycle after reset, and a second reset during
        the health clear
      - ``test_reset.access_in_first_cycle_after_reset``,
@@ -428,6 +461,21 @@ mid-bit crossing where the late mid-bit rule looks, every other transition
 120 ns late and the crossing that ends the bit 120 ns early, and requires the
 Manchester error.
 
+Every case of the decoder testbench also compares ``hold`` and ``receiving``
+with the hold rules of the interface specification, within a clock or two
+of each release. ``test_dec.hold_after_short_word`` cuts the last word of a
+response 0 to 16 bits after its sync, and
+``test_dec.hold_after_cut_in_last_bits`` cuts a word in its last data bit
+or its parity bit. Both require the hold to last until the later of the
+word's end pulse (``S + 1186``) and 19 clocks after the line goes idle.
+``test_dec.short_burst_held_until_idle`` requires a burst that goes idle
+within the decision time to hold until 19 clocks after it does, and
+``test_dec.sync_after_short_burst_held`` requires a sync that three short
+pulses run into to be held from the first pulse until its response ends.
+``test_dec.noise_bursts`` drives bursts of up to 40 pulses, many of which
+last past the decision time, and ``test_dec.noise_into_response`` runs such
+bursts into a sync that begins within the decision time or after it.
+
 Testbench event rule
 --------------------
 
@@ -440,7 +488,8 @@ testbench top, which hands Python whole transactions. The rule holds for the
 testbenches of all blocks, the decoder unit bench included, and for a block
 that joins the project from its first testbench.
 
-The bus controller and remote terminal tops hold the following models.
+The bus controller and remote terminal tops hold the following models, and
+the lockstep comparator's top holds the reset pulse as well.
 
 .. list-table::
    :header-rows: 1
@@ -453,10 +502,18 @@ The bus controller and remote terminal tops hold the following models.
        ``tb_ep_rt``
      - the handshakes of a host transfer whose valids the driver raised,
        the ready delay, the response, and a count of the handshakes of
-       every channel
+       every channel. With ``host_reset_drop`` set, the valids and readies
+       fall as ``rst_ni`` falls and the transfer in progress ends as lost
      - the end code, response, read data and write response cycle of the
        transfer (``host_*_done`` moves), and the count and last cycle of
        each channel's handshakes (``host_*_taken``, ``host_*_cycle``)
+   * - ``dv/tb/tb_reset_pulse.svh``, included in ``tb_ep_rt`` and
+       ``tb_ep_lockstep``
+     - the handshakes before the chosen access, the first edge at which
+       that read or write waits for its ready, and ``rst_ni`` held low from
+       that edge for the given number of clocks
+     - the end of the pulse (``reset_pulse_done`` moves) and the clock in
+       which ``rst_ni`` rises (``reset_pulse_release``)
    * - ``dv/tb/tb_line_monitor.sv``, four in each top (both lines, both
        transmit pin views)
      - the level changes of the view, kept a transmission at a time
