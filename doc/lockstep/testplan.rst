@@ -21,8 +21,10 @@ File                             Contents
 ================================ =============================================================
 ``tb_ep_lockstep.sv``            clock, reset, time base, the block, both cores, the system
                                  model, the fault slots, the edge record of halt requests,
-                                 halted flags and core resets, the replay rule check and the
-                                 cycle watchdog
+                                 halted flags and core resets, the replay rule check, the
+                                 cycle watchdog and the shared reset pulse
+                                 (``tb_reset_pulse.svh``), which pulls ``rst_ni`` low at the
+                                 first edge at which a chosen host access waits for its ready
 ``tb_ls_core.sv``                core model of an RV32I subset meeting the core contract, with
                                  fault hooks (register flip, output corruption, state port
                                  corruption, alert, never halt) and a back-to-back mode with up
@@ -30,7 +32,10 @@ File                             Contents
 ``tb_ls_system.sv``              memory and device registers, grant delays, latencies up to
                                  ``L``, error responses on chosen addresses, the device
                                  access log and the manager rules of both system ports
-``tb_ls_axi.sv``                 AXI4-Lite master, one transfer at a time
+``tb_ls_axi.sv``                 AXI4-Lite master, one transfer at a time, each of one or more
+                                 accesses presented back to back with a count of the
+                                 responses, and a mode that drops the valids and readies as
+                                 ``rst_ni`` falls and ends the transfer in progress as lost
 ``tb_ls_monitor.sv``             request records (first presented, grant, response) of core
                                  A's ports and of the system ports
 ``ls_bench.py``                  bring-up, host access, program loading, fault arming,
@@ -362,6 +367,14 @@ Ports, reset and measurements
        later, and core A's first fetch
      - ``test_ls_reset.first_clock_after_reset``
      - ``reset.first_clock``
+   * - a read of ``ID`` or a write of ``IRQ_MASK`` among accesses presented
+       back to back, cut by ``rst_ni`` low for 2 to 4 clocks while it waits
+       for its ready, the master dropping its valids and readies as
+       ``rst_ni`` falls. No assertion fires, the accesses answered before
+       the reset are right, every register reads its reset value, and the
+       first read and write after the reset are served
+     - ``test_ls_reset.host_access_cut_by_reset``
+     - ``reset.host_access_cut``
    * - added fetch and load latency, store response, grants in consecutive
        clocks on each system port
      - ``test_ls_timing.latencies``
@@ -466,7 +479,8 @@ Host interface and enable
 -------------------------
 
 ``test_ls_host`` covers every register's reset value, access and
-stored-value rule, the SLVERR cases, each counter and interrupt cause with
+stored-value rule, the ``VERSION`` fields (major 1, minor 0, bits 31:16
+zero), the SLVERR cases, each counter and interrupt cause with
 ``irq_o`` and the mask, ``LAST_MISMATCH``, the slot window, the log with its
 overflow and ``LOG_RD_INDEX``, the counter clear, the self-test in both modes
 and on bits that must fail, host accesses in each phase, and the AXI port
