@@ -20,7 +20,10 @@ File                         Contents
 ============================ =============================================================
 ``tb_ep_rt.sv``              clock, chip time, the block, the lines of both buses with the
                              transceiver delay, and the pin assertions (one transmitter at
-                             a time, idle and driven pin levels, inhibit in reset)
+                             a time, idle and driven pin levels, inhibit in reset, and
+                             ``a_start_on_quiet_line``, no start while another sender's
+                             signal has been at the bus's receive pins for the decoder's
+                             input latency or longer)
 ``rt_model.py``              message model: commands for this RT, legality, RT-RT, the
                              sender of a broadcast RT-RT, superseding commands, replies and
                              their timing, status word, mode codes, busy, shutdown, the
@@ -101,6 +104,14 @@ Messages and buffers
      - ``outcome.WORD_COUNT``
    * - noise that forms no sync between ``P`` and the reply start
      - ``test_rt_transmit.late_reply_after_noise``
+     - ``outcome.LATE_REPLY``
+   * - trains of 3 to 5 pulses of 28 to 36 clocks, 90 to 170 clocks long,
+       beginning 20 to 150 clocks before the reply start of mode code 19 at
+       ``RESP_DELAY`` 768 and still on the line at that start. The reply
+       starts only after the line is quiet. Every train goes idle within
+       170 clocks of its onset, so the hold ends 19 clocks later and the
+       reply starts within one sync decision time (193 clocks) of the onset
+     - ``test_rt_transmit.reply_waits_for_a_quiet_line``
      - ``outcome.LATE_REPLY``
    * - a ``LOCK`` write at every cycle from 20 before to 32 after the valid
        end of a ping-pong receive, then a further message while locked
@@ -285,7 +296,8 @@ Host, reset and straps
      - Test
      - Cover point
    * - reset values, read-write masks, range checks, read-only registers,
-       strobes, unlisted offsets, both windows, refused state-row writes
+       strobes, unlisted offsets, both windows, refused state-row writes,
+       and the ``VERSION`` fields (major 1, minor 0, bits 31:16 zero)
      - ``test_rt_host.registers_reset_and_access``
      - none
    * - counters of every class and their clear, the ``LOG`` and
@@ -320,6 +332,14 @@ Host, reset and straps
    * - a write and a read from the first cycle after reset, and ``ENABLE``
        in that cycle
      - ``test_rt_reset.access_in_first_cycle_after_reset``
+     - none
+   * - one of the reads and writes presented back to back, cut by
+       ``rst_ni`` low for 2 to 4 clocks while it waits for its ready,
+       the master dropping its valids and readies as ``rst_ni`` falls. No
+       assertion fires, the accesses answered before the reset are right,
+       and the first read and write after it are served with one handshake
+       on each channel they use
+     - ``test_rt_reset.host_access_cut_by_reset``
      - none
 
 No legal reply reaches the fail-safe time (33 words last 42,240 clocks, the
