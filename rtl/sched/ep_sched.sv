@@ -263,6 +263,8 @@ module ep_sched
   // hold a scheduled entry in the slot until AcceptLead clocks before its
   // start to keep the retry engine free for an aperiodic head that fits first,
   // taking the next frame to begin at MINOR_PERIOD
+  // before the first tick, whose time is not known, only an entry with an
+  // offset below the lead is offered
   always_comb begin
     if (slot_class == ENTRY_CURRENT) begin
       sched_due = ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >= {1'b0, slot_start});
@@ -270,7 +272,7 @@ module ep_sched
       sched_due = ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >=
                    {1'b0, minor_period} + {1'b0, slot_start});
     end else begin
-      sched_due = 1'b1;
+      sched_due = (slot_start < OffsetW'(AcceptLead));
     end
   end
 
@@ -597,6 +599,10 @@ module ep_sched
              offer_valid_o && !$past(offer_valid_o)
              && !offer_o.aperiodic && (offer_o.kind == OFFER_RUN) && running && !$past(tick)
              |-> ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >= offer_start))
+  `EP_ASSERT(
+      FrameZeroOfferLead_A,
+      !$past(running || tick) && offer_valid_o && !$past(offer_valid_o)
+      && !offer_o.aperiodic && (offer_o.kind == OFFER_RUN) |-> (offer_o.target.offset < OffsetW'(AcceptLead)))
 
   // events
   `EP_ASSERT(EventStable_A, event_valid_o && !event_ready_i |=> event_valid_o && $stable(event_o))
