@@ -457,8 +457,22 @@ lateness. An entry whose offset is below the previous entry's is logged as
 ``OUT_OF_ORDER`` and started as soon as allowed, and its start is not
 checked for lateness.
 
+The retry engine accepts a scheduled entry no earlier than 64 clocks before
+its start, so an aperiodic head that fits ahead of it can run first. The
+start of an entry of the next frame is counted from ``MINOR_PERIOD`` in the
+current frame. Before the first tick only an entry whose offset is below 64
+is accepted, and an out-of-order entry is accepted as soon as the engine is
+free. An entry that has not been accepted does not hold the retry engine and
+is not counted by ``STATUS.MESSAGE``. The message's first bus and its
+ping-pong transmit swap are decided two clocks after acceptance, from the
+demoted bitmap and ``swap_toggle`` in that cycle, so a swap toggle or
+``HEALTH_RESTORE`` written later applies from the next instance. When a tick
+comes earlier than ``MINOR_PERIOD`` after the previous one, an entry of the
+new frame whose offset is below 64 is accepted only at the tick and can
+start late, which is logged as ``LATE_START``.
+
 At a tick, every entry of the previous frame that has not started (including
-one armed and waiting) is withdrawn and ends once as ``SKIPPED``. When any
+one accepted and waiting) is withdrawn and ends once as ``SKIPPED``. When any
 entry was withdrawn, or a message of the previous frame is still in progress,
 the tick also logs ``FRAME_OVERRUN`` with the index of the frame that
 overran. A message in progress is never cut. Entries of the new frame whose
@@ -466,8 +480,10 @@ offsets pass meanwhile start late.
 
 Clearing ``CTRL.ENABLE`` lets the message in progress finish with its
 retries, withdraws the rest of the current frame as ``SKIPPED`` and stops
-the frames. An entry of the next frame already captured ahead is dropped
-without an end, because its frame never begins. The frame registers change effect at the next tick. Descriptor,
+the frames. The current frame is the one the last tick began, also when
+that tick started the frames again while a message of the stopped frames
+was still in progress. An entry of the next frame already captured ahead is
+dropped without an end, because its frame never begins. The frame registers change effect at the next tick. Descriptor,
 policy and timing changes apply from the next capture.
 
 Capture and worst-case duration
@@ -561,7 +577,7 @@ cause unless earlier events are still being written. Every end passes
 through the retry engine, which holds one message at a time. The end of an
 entry withdrawn at a tick, and the immediate end of an aperiodic head
 (``NEVER_FITS``, ``FIT_TIMEOUT``, a flush), waits until the retry engine is
-free with no scheduled entry due. Under a late schedule that can be after
+free with no scheduled entry within 64 clocks of its start. Under a late schedule that can be after
 several messages, and a ``NEVER_FITS`` head keeps its queue place until
 then.
 
@@ -718,7 +734,7 @@ snapshot and health update of one entry        the snapshot sees the entry befor
 restore and health update of one entry         applied one after the other in arrival order
 ``LOG_RD_INDEX`` write and an append           the append is checked against the old read index
 withdrawal and start of a message in one cycle the message has started and runs to its end
-tick and arming of the next frame's entry      an entry armed before its tick starts at
+tick and acceptance of the next frame's entry  an entry accepted before its tick starts at
                                                ``T0 + offset``
 ``ENABLE`` set during the post-reset clear     SLVERR, no change
 ``APER_PUSH`` and ``FLUSH``                    the flush ends the entries queued before it

@@ -47,6 +47,11 @@ frame     frame sequence number, incremented at every tick edge
 now       frame time, 0 in the cycle after the tick edge
 ========= ===================================================================
 
+The timer keeps one flag per epoch that marks where a run of frames began.
+The list walker takes the minor frame of the list it enters from the timer
+for the current and the next frame. For an older frame it counts on from
+the frame before, or starts at 0 where a run began.
+
 A ``target_t`` names the frame number and offset of a scheduled start, or
 ``asap``. An encoder holding a first word whose target is not ``asap`` may
 start only when the next values of ``frame`` and ``now`` (``tick`` taken into
@@ -88,6 +93,12 @@ Scheduler to retry engine
   ``OFFER_FAIL`` for one that ends at once with ``fail_outcome``. Skips and
   immediate failures go through the retry engine so that every end has one
   path to the host.
+* ``ep_sched`` raises ``offer_valid`` for a scheduled run from ``AcceptLead``
+  (64) clocks before its start, counting the start of an entry of the next
+  frame from ``MINOR_PERIOD``. An out-of-order entry is offered at once, and
+  before the first tick only an entry with an offset below 64 is offered.
+  Until then the entry waits in the lookahead slot, so the engine stays free
+  for an aperiodic head that fits ahead of it.
 * ``busy`` is high from acceptance until the end report has been taken.
 * ``started`` pulses once per message, in the cycle its first sync is on the
   pins.
