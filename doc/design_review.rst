@@ -306,6 +306,82 @@ the tags do not depend on the grid.
      - the ``random_sign_transitions`` pattern of ``test_dec_jitter`` (onsets and ends moved,
        a known failure with 105 word errors in 10,000)
 
+Faults found at the ports after release
+---------------------------------------
+
+The cases below were run at the ports of the released blocks. Each fault
+was mended in the unit named, with a top-level test that failed before the
+mend and passes after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Frame 0's only entry runs from offset 1,000 and ends. A mode code
+       pushed at frame time 5,000 fits before the end of the frame, but the
+       next frame's entry, captured ahead and accepted as soon as the retry
+       engine is free, holds the engine until its start. The head never
+       starts and ends as ``FIT_TIMEOUT`` at the next tick.
+     - serious
+     - the retry engine accepts a scheduled entry no earlier than 64 clocks
+       before its start, counting the next frame's start from
+       ``MINOR_PERIOD``, and before the first tick only an entry with an
+       offset below 64 (``ep_sched``)
+     - ``test_aperiodic.head_fits_after_the_last_entry_of_the_frame``,
+       ``test_aperiodic.heads_fit_while_the_next_frames_entry_waits``
+   * - P2
+     - ``ENABLE`` is cleared, set again with a new ``START_TIME`` and
+       cleared again while one long message spans the restart. The walker,
+       still behind in the stopped run's list, enters the restarted frame 0
+       as frame 1, so the second clear withdraws frame 1's entries as
+       ``SKIPPED`` and none of frame 0's.
+     - serious
+     - the timer marks each epoch where a run began, and the walker takes
+       the minor frame of the current and next frame from the timer
+       (``ep_sched_timer``, ``ep_sched_walk``)
+     - ``test_sched.enable_cleared_again_after_a_restart_inside_one_message``
+   * - P3
+     - A status or last data word stops 0 to 16 bits after its sync. The
+       decoder delivers the cut word when the line goes idle and drops its
+       hold, while the word's end pulse, the gap reference, comes at
+       ``S + 1184``. The retry or the next message starts 28 to 180 clocks
+       after the line goes idle.
+     - serious
+     - the decoder holds a start until a confirmed word's end pulse has
+       passed (``ep_mnch_dec``)
+     - ``test_retry.gap_after_a_response_cut_short``,
+       ``test_dec.hold_after_cut_in_last_bits``
+   * - P4
+     - Pulses of 24 to 40 clocks run into a status sync with no idle line
+       between. The decoder ends its decision hold once the remaining
+       decision time cannot confirm a sync, although the line is still
+       active, and the new sync raises no hold until it is confirmed. The
+       bus controller starts while the status word arrives, and the remote
+       terminal replies while pulses are still on the line.
+     - serious
+     - the decision hold lasts until the line goes idle, and past the
+       decision time until the level then on the line ends or the sync it
+       begins is decided (``ep_mnch_dec``)
+     - ``test_corners.start_held_by_a_status_behind_short_pulses``,
+       ``test_rt_transmit.reply_waits_for_a_quiet_line``
+   * - P5
+     - A manager drops ``ARVALID``, ``AWVALID`` and ``WVALID`` as
+       ``rst_ni`` falls, as AXI allows. The AXI slave's channel assertions
+       are disabled only by the synchronized reset, two clocks later, and
+       fire.
+     - minor
+     - the assertions are disabled by the raw reset as well
+       (``ep_host_axi``, simulation only)
+     - ``test_reset.valids_dropped_as_reset_falls``,
+       ``test_rt_reset.host_access_cut_by_reset``,
+       ``test_ls_reset.host_access_cut_by_reset``
+
 Remote terminal review
 ----------------------
 
