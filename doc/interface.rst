@@ -83,7 +83,7 @@ gap. Half-bits are exactly 32 clocks.
 The block never transmits on both buses at once. It never starts a
 transmission while a response is arriving, that is, when the first edge of a
 response reached the pins at least the decoder's input latency (6 clocks)
-before the start, on an idle line or no later than 185 clocks after the onset
+before the start, on an idle line or no later than 178 clocks after the onset
 of the activity it follows. A response that begins later on a line that has
 stayed active holds the start from its sync confirmation. The block never
 cuts its own transmission, except by the fail-safe.
@@ -135,7 +135,8 @@ A line-activity onset on either bus that is not the block's own echo holds
 a start until 19 clocks after the line goes idle, for at most one sync
 decision time (193 clocks) while the line stays active. When the line is
 still active at the end of that time, the hold lasts until the bus level then
-on the line ends, 7 clocks after the crossing that ends it reaches the pins
+on the line ends, 7 to 14 clocks after the crossing that ends it reaches the
+pins (a crossing through a low-low stretch adds its lag of up to 7 clocks),
 or 19 clocks after the line goes idle. When that level is the first half of
 a sync, the hold lasts until the sync is confirmed or its second half fails.
 A level longer than 123 clocks is no sync half, and it ends the hold 131
