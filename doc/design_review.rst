@@ -382,6 +382,47 @@ mend and passes after it.
        ``test_rt_reset.host_access_cut_by_reset``,
        ``test_ls_reset.host_access_cut_by_reset``
 
+The mends of P1 to P4 were then reviewed from the requirements, the
+specification and the RTL of the changed units. Cases were traced by reading
+the RTL cycle by cycle, and one scheduler case (heads pushed across the
+opening of a fixed entry's acceptance lead, over 16 frames) was simulated.
+No fault was shown in the acceptance lead, the walker's choice of minor
+frame, the end-pulse hold or the 131-clock and 391-clock bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The line stays active after an onset, and a response's sync begins
+       185 clocks after it through a low-low stretch of 15 clocks. The
+       decoder takes that crossing 7 clocks late, inside the decision
+       time's last clocks, and ends its hold, so a start can come about 14
+       clocks into the response. Every bound of the hold counted from a
+       crossing at the pins is off by the crossing lag.
+     - minor
+     - the specification gives the bounds that hold: a response is held
+       when it begins up to 178 clocks after the onset, and a level ends
+       the hold 7 to 14 clocks after its crossing
+     - traced by reading only
+   * - R2
+     - A valid sync is confirmed on one bus, and the line then sticks at
+       one level or keeps toggling with levels of 76 to 123 clocks without
+       going idle. The decoder keeps ``receiving`` and its hold for as long
+       as the line is active, and the start hold of the bus controller is
+       the OR of both decoders, so every start on the other bus is held
+       too, the alternate-bus retry included.
+     - serious
+     - not fixed: the specification states that a confirmed response holds
+       the start until the line goes idle, and a bound on that hold is a
+       change of the receiver's rule. The README lists it.
+     - traced by reading only
+
 Remote terminal review
 ----------------------
 
