@@ -420,9 +420,12 @@ class FrameModel(Model):
         self.overran = False
         self.last_scheduled = None
 
-        # frame 0's first entry is offered at once while frames wait
+        # while frames wait, only a first entry of frame 0 whose offset is
+        # below the lead is offered, and at once
         free = max([enable] + [end for _, end in self.engine_busy])
-        self.armed_at = free if ticks and free < ticks[0] else None
+        first = lists[0][0][1] if lists and lists[0] else None
+        early = first is not None and first < OFFER_LEAD
+        self.armed_at = free if early and ticks and free < ticks[0] else None
         self.ahead_base = None
         self.minor_count = self.settings_at(ticks[0] if ticks else enable).minor_count
         for frame in range(count):
@@ -544,7 +547,8 @@ class FrameModel(Model):
         """When the engine takes a scheduled entry: once it is free, and not
         before OFFER_LEAD ahead of its start, which for an entry of the next
         frame counts from MINOR_PERIOD of the current one. An out-of-order
-        entry, and frame 0's first while frames wait, are taken at once."""
+        entry, and frame 0's first while frames wait when its offset is below
+        OFFER_LEAD, are taken at once."""
         free = now if self.armed_at is None else self.armed_at
         if out_of_order or (self.armed_at is not None and self.ahead_base is None):
             return free
