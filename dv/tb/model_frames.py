@@ -297,14 +297,16 @@ class FrameModel(Model):
 
     def pass_engine(self):
         """Move each held end behind the message that was accepted and not
-        ended at its cause. The end of a message armed ahead is known only
-        once the frames are run, so this waits until then."""
+        ended at its cause, one clock after that message's end so that the
+        records keep their order. The end of a message armed ahead is known
+        only once the frames are run, so this waits until then."""
         for message, event in self.held_ends:
             after = getattr(message, "after", None)
             if after:
                 message.end = event.cause = after[0].end + after[1]
             else:
-                message.end = event.cause = self.passes_engine(message.cause)
+                passes = self.passes_engine(message.cause)
+                message.end = event.cause = passes + (passes != message.cause)
         self.held_ends = []
 
     def passes_engine(self, cause):

@@ -563,6 +563,7 @@ async def heads_fit_while_the_next_frames_entry_waits(dut):
 LONG_OFFSET = 2000
 LONG_WORDS = 32
 QUEUE_AT = 6000
+ARMED_LEAD = 12_000
 FLUSH = ("flush",)
 RETRIES = 1000
 STATUS = ("status",)
@@ -648,7 +649,7 @@ def end_records(entries):
 
 
 async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words=LONG_WORDS, queue_at=QUEUE_AT,
-                         frames=1, during=None, setup=None, minor_period=200_000):
+                         frames=1, during=None, setup=None, minor_period=200_000, lead=3000):
     """Minor frames that each hold one fixed BC-RT to RT 30, and the queue
     steps from frame time `queue_at` of the first on; every step before the
     first wait must be answered before the first fixed message has left the
@@ -665,7 +666,7 @@ async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words
     for minor in range(frames):
         scenario.schedule(minor, 1, fixed_offset)
     await scenario.load()
-    await scenario.begin(frames, aperiodic=True)
+    await scenario.begin(frames, lead, aperiodic=True)
     beside = cocotb.start_soon(during(scenario)) if during else None
     await bench.wait_until(scenario.ticks[0] + queue_at)
     seen = await queue_steps(scenario, steps)
@@ -796,19 +797,19 @@ async def flush_of_a_partly_full_queue_frees_every_place(dut):
 
 @cocotb.test()
 async def flush_with_a_fixed_entry_armed_frees_every_place(dut):
-    """Frames run and a one-word fixed BC-RT is armed for frame time 30000 when a full queue is flushed with
-    nothing on the bus; sixteen pushes are taken, the flushed ends follow the fixed message and the new entries
-    run after them in order."""
+    """Frames wait for their first tick and a one-word fixed BC-RT at offset 40 is accepted ahead of it when a full
+    queue is flushed with nothing on the bus; sixteen pushes are taken, the flushed ends follow the fixed message
+    and the new entries run after them in order."""
     flushed, new = range(10, 26), range(40, 56)
     scenario, model, seen = await flush_in_frame(
         dut, "flush_with_a_fixed_entry_armed", pushes(flushed) + [STATUS, FLUSH, STATUS] + pushes(new)
-        + [STATUS], fixed_offset=30_000, fixed_words=1, queue_at=8000)
+        + [STATUS], fixed_offset=40, fixed_words=1, queue_at=-ARMED_LEAD + 1000, lead=ARMED_LEAD)
     checker = scenario.checker
     checker.equal(responses(seen), [OKAY] * 32, "push responses")
     checker.equal(statuses(seen), [16, 0, 16], "APER_STATUS")
     starts = scenario.bench.starts()
-    checker.expect(starts and starts[0][1] >= scenario.ticks[0] + 30_000 and seen[-1][1] < starts[0][1],
-                   "the queue steps must end before the fixed start, with nothing on the bus")
+    checker.expect(starts and starts[0][1] >= scenario.ticks[0] + 40 and seen[-1][1] < scenario.ticks[0],
+                   "the queue steps must end before the first tick, with nothing on the bus")
     check_flushed_and_new(scenario, flushed, new)
     await judge(scenario, model, seen)
 
