@@ -236,3 +236,28 @@ def inject_status(bench, rt, bus, mid_cycle):
     response = build_response(rt, Reply(), bus, 0, [])
     bench.rts.send_at_pin_cycle(response, mid_cycle)
     return response.status
+
+
+async def check_frame_status(scenario, tick, minor, what):
+    """FRAME_STATUS read after `tick` names `minor` and the frame time of the
+    read, and STATUS.RUNNING is set."""
+    bench = scenario.bench
+    host = scenario.host
+    checker = scenario.checker
+    before = bench.now()
+    frame_status = await host.reg_read(REGS.FRAME_STATUS)
+    after = bench.now()
+    status = await host.reg_read(REGS.STATUS)
+    checker.expect(status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING while frames run")
+    checker.equal(frame_status & REGS.FRAME_INDEX_MASK, minor, f"{what}: FRAME_STATUS minor frame")
+    time = frame_status >> REGS.FRAME_TIME_SHIFT
+    low, high = before - tick, after - tick
+    checker.expect(low - 4 <= time <= high, f"{what}: FRAME_STATUS frame time {time}, read between {low} and {high}")
+
+
+def line_idle(bench, before):
+    """The cycle in which the receive pins went idle after the last line
+    transmission that ended before `before`."""
+    ends = [item.end_ps for monitor in bench.lines for item in monitor.transmissions
+            if bench.timebase.cycle(item.end_ps + bench.xcvr_delay_ps) < before]
+    return bench.timebase.cycle(max(ends) + bench.xcvr_delay_ps)

@@ -5,10 +5,10 @@ import cocotb
 from axi import OKAY, SLVERR
 from bench import start_log_reader
 from bus import SYNC_HALF, WORD
-from frames import (END_CODES, check_end_order, check_run, finish, good_rts, inject_status, open_scenario, plain,
-                    predict, rng_for, settle, span, start_deviations, verify)
+from frames import (END_CODES, check_end_order, check_frame_status, check_run, finish, good_rts, inject_status,
+                    line_idle, open_scenario, plain, predict, rng_for, settle, span, start_deviations, verify)
 from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
-from model_frames import FIT_LEAD
+from model_frames import ARM_SLACK, FIT_LEAD
 from monitors import read_counters
 from regs import REGS
 from rt import Behaviour, Reply, mode_command
@@ -556,6 +556,70 @@ async def heads_fit_while_the_next_frames_entry_waits(dut):
     await heads_beside_the_next_frames_entry(
         dut, "heads_fit_while_the_next_frames_entry_waits", 26, [[(1, 1000)], [(3, 4000)]],
         [(0, 5000, 2), (0, 9500, 4), (1, 8000, 5)], 3, {2: (0, SHORT_PERIOD), 4: (1, 4000), 5: (1, SHORT_PERIOD)})
+
+
+def engine_held(model, time):
+    return any(accepted <= time < end for accepted, end in model.engine_busy)
+
+
+@cocotb.test()
+async def heads_fit_before_frame_zeros_only_entry(dut):
+    """Frame 0's only entry is a BC-RT at offset 20000. A head queued while frames wait for the first tick and one
+    pushed at frame time 300 both fit ahead of it: the first starts right after the tick, the second at its gap
+    release after the first, and the fixed entry still starts within a clock of its offset. Neither the retry
+    engine nor STATUS.MESSAGE is held by the fixed entry before it is accepted."""
+    rng = rng_for(27)
+    period, offset, lead = 26_000, 20_000, 3000
+    bench, scenario = await open_scenario(dut, "heads_fit_before_frame_zeros_only_entry", minor_period=period,
+                                          minor_count=1, gap=200, timeout=900)
+    good_rts(scenario, rng)
+    scenario.add(1, plain(scenario, 30, 1, log_success=True))
+    scenario.add(2, plain(scenario, 5, 2, log_success=True))
+    scenario.add(3, plain(scenario, 6, 3, bus=1, log_success=True))
+    scenario.schedule(0, 1, offset)
+    await scenario.load()
+    await scenario.begin(2, lead, aperiodic=True)
+    host = scenario.host
+    checker = scenario.checker
+    t0 = scenario.ticks[0]
+
+    # before the first tick
+    await host.reg_write(REGS.APER_PUSH, 2)
+    times = [(bench.axi.last_write_time, 2)]
+    await bench.wait_until(t0 - 500)
+    waiting = (bench.now(), await host.reg_read(REGS.STATUS))
+    checker.equal(await host.reg_read(REGS.FRAME_STATUS), 0, "FRAME_STATUS before the first tick")
+    checker.equal(await host.reg_read(REGS.APER_STATUS), 1, "APER_STATUS before the first tick")
+
+    # frame 0, the second head pushed while the first runs
+    await bench.wait_until(t0 + 300)
+    await host.reg_write(REGS.APER_PUSH, 3)
+    times.append((bench.axi.last_write_time, 3))
+    await bench.wait_until(t0 + 15_000)
+    idle = (bench.now(), await host.reg_read(REGS.STATUS))
+    await check_frame_status(scenario, t0, 0, "frame 0")
+    await bench.wait_until(scenario.ticks[1] + 2000)
+    await check_frame_status(scenario, scenario.ticks[1], 0, "frame 1")
+    await finish(scenario)
+    model = await check_run(scenario, pushes=times)
+
+    check_end_order(checker, model, scenario.log.entries)
+    checker.equal(bus_order(scenario), [2, 3, 1, 1], "descriptors on the bus in order")
+    for time, status in (waiting, idle):
+        checker.equal(bool(status & REGS.STATUS_MESSAGE), engine_held(model, time), f"STATUS.MESSAGE at {time}")
+        checker.expect(not status & REGS.STATUS_MESSAGE, f"STATUS.MESSAGE set at {time} with no message accepted")
+    starts = {index: [start for _, start, item in bench.starts()
+                      if item.words and item.words[0].data == scenario.descriptors[index].command1]
+              for index in (2, 3)}
+    if checker.expect(all(len(seen) == 1 for seen in starts.values()), f"head starts {starts}"):
+        first, second = starts[2][0], starts[3][0]
+        checker.expect(t0 <= first <= t0 + ARM_SLACK, f"first head started at {first - t0} from T0")
+        release = line_idle(bench, second) + scenario.settings.gap
+        checker.expect(0 <= second - release <= 1, f"second head started {second - release:+d} from its gap release")
+    deviations = start_deviations(scenario)
+    checker.equal(len(deviations), 2, "fixed starts")
+    checker.expect(max(map(abs, deviations)) <= 1, f"fixed starts {deviations} off T0 + offset")
+    checker.check()
 
 
 # flushes that free the queue's places

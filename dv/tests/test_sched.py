@@ -3,9 +3,9 @@ from dataclasses import replace
 import cocotb
 
 from bench import start_log_reader
-from frames import (END_CODES, begin_ticks, check_end_order, check_run, finish, good_rts, inject_status, next_scenario,
-                    open_scenario, plain, predict, random_descriptor, rng_for, run_frames, settle, span,
-                    start_deviations, verify)
+from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_run, finish, good_rts,
+                    inject_status, next_scenario, open_scenario, plain, predict, random_descriptor, rng_for, run_frames,
+                    settle, span, start_deviations, verify)
 from model import SKIPPED, Policy, decode_result
 from monitors import read_counters, schedule_entries
 from regs import REGS
@@ -256,23 +256,6 @@ async def out_of_order_and_equal_offsets(dut):
     await run_frames(scenario, 4)
     await check_run(scenario)
     scenario.checker.check()
-
-
-async def check_frame_status(scenario, tick, minor, what):
-    """FRAME_STATUS read after `tick` names `minor` and the frame time of the
-    read, and STATUS.RUNNING is set."""
-    bench = scenario.bench
-    host = scenario.host
-    checker = scenario.checker
-    before = bench.now()
-    frame_status = await host.reg_read(REGS.FRAME_STATUS)
-    after = bench.now()
-    status = await host.reg_read(REGS.STATUS)
-    checker.expect(status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING while frames run")
-    checker.equal(frame_status & REGS.FRAME_INDEX_MASK, minor, f"{what}: FRAME_STATUS minor frame")
-    time = frame_status >> REGS.FRAME_TIME_SHIFT
-    low, high = before - tick, after - tick
-    checker.expect(low - 4 <= time <= high, f"{what}: FRAME_STATUS frame time {time}, read between {low} and {high}")
 
 
 async def start_time_case(bench, scenario, rng, name, ticks_before, offset_from_sync):
