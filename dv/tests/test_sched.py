@@ -447,16 +447,14 @@ async def write_start_time(host, time):
     await host.reg_write(REGS.START_TIME_HI, time >> 32)
 
 
-@cocotb.test()
-async def enable_cleared_again_after_a_restart_inside_one_message(dut):
-    """Frame 0 starts a 32-word RT-BC and ENABLE is cleared 5000 clocks in, which skips the rest of frame 0. START_TIME
-    is set 10000 clocks after that T0 and ENABLE set again, so frame 0 begins anew at the next tick while the RT-BC
-    still runs, and ENABLE is cleared a second time at one of four points of that frame. The second clear must skip
-    the three entries of the new frame 0, once each after the RT-BC, and end nothing of frames 1 and 2."""
-    rng = rng_for(10)
+async def long_message_frames(dut, name, seed):
+    """Three minor frames of 12000 clocks with three one-word BC-RTs each, the
+    first of frame 0 a 32-word RT-BC (descriptor 0) at offset 100 that
+    outlasts three frames, and the sync strobe running; returns the bench,
+    the scenario and the first sync cycle."""
+    rng = rng_for(seed)
     period = 12_000
-    bench, scenario = await open_scenario(dut, "enable_cleared_again_after_a_restart_inside_one_message",
-                                          minor_period=period, minor_count=3)
+    bench, scenario = await open_scenario(dut, name, minor_period=period, minor_count=3)
     good_rts(scenario, rng)
     scenario.add(0, make_descriptor(scenario, rng, "rt_bc", 3, 0, words=32, log_success=True))
     for index in range(1, 9):
@@ -471,43 +469,128 @@ async def enable_cleared_again_after_a_restart_inside_one_message(dut):
     scenario.reader = start_log_reader(bench, scenario.log)
     first = bench.now() + 3000
     await bench.sync(first, period)
+    return bench, scenario, first
 
+
+async def enable_frame_zero(bench, host, first, period):
+    """Frame 0 from the first tick at least 2000 clocks ahead; returns its T0
+    and the answer time of the ENABLE write."""
+    ahead = bench.now() + 2000 - first
+    t0 = first + 1 + period * -(-ahead // period)
+    await write_start_time(host, t0 - 1)
+    return t0, await bench.enable()
+
+
+async def restart(bench, host, stop_at, start_time):
+    """ENABLE cleared at `stop_at`, then START_TIME written and ENABLE set
+    again; returns the answer times of the clear and the set."""
+    await bench.wait_until(stop_at)
+    stopped = await bench.enable(on=False)
+    await write_start_time(host, start_time)
+    return stopped, await bench.enable()
+
+
+async def clear_until_quiet(scenario, at, what):
+    """ENABLE cleared at `at`, then quiet buses, with frames stopped and
+    FRAME_STATUS 0; returns the answer time of the clear."""
+    bench = scenario.bench
+    host = scenario.host
+    checker = scenario.checker
+    await bench.wait_until(at)
+    cleared = await bench.enable(on=False)
+    await settle(bench)
+    status = await host.reg_read(REGS.STATUS)
+    checker.expect(not status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING set after the clear")
+    checker.equal(await host.reg_read(REGS.FRAME_STATUS), 0, f"{what}: FRAME_STATUS after the clear")
+    return cleared
+
+
+@cocotb.test()
+async def enable_cleared_again_after_a_restart_inside_one_message(dut):
+    """Frame 0 starts a 32-word RT-BC and ENABLE is cleared 5000 clocks in, which skips the rest of frame 0. START_TIME
+    is set 10000 clocks after that T0 and ENABLE set again, so frame 0 begins anew at the next tick while the RT-BC
+    still runs, and ENABLE is cleared a second time at one of four points of that frame. The second clear must skip
+    the three entries of the new frame 0, once each after the RT-BC, and end nothing of frames 1 and 2."""
+    bench, scenario, first = await long_message_frames(
+        dut, "enable_cleared_again_after_a_restart_inside_one_message", 10)
+    period = scenario.settings.minor_period
     host = scenario.host
     checker = scenario.checker
     runs = []
     for clear_at in (500, 4500, 8500, 11_500):
-        ahead = bench.now() + 2000 - first
-        t0 = first + 1 + period * -(-ahead // period)
-        await write_start_time(host, t0 - 1)
-        enabled = await bench.enable()
-        await bench.wait_until(t0 + 5000)
-        stopped = await bench.enable(on=False)
-        await write_start_time(host, t0 + 10_000)
-        resumed = await bench.enable()
+        t0, enabled = await enable_frame_zero(bench, host, first, period)
+        stopped, resumed = await restart(bench, host, t0 + 5000, t0 + 10_000)
 
-        restart = t0 + period
+        restart_tick = t0 + period
         what = f"second clear {clear_at} clocks into the new frame 0"
-        await bench.wait_until(restart + 300)
-        await check_frame_status(scenario, restart, 0, what)
-
-        await bench.wait_until(restart + clear_at)
-        cleared = await bench.enable(on=False)
-        await settle(bench)
-        status = await host.reg_read(REGS.STATUS)
-        checker.expect(not status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING set after the clear")
-        checker.equal(await host.reg_read(REGS.FRAME_STATUS), 0, f"{what}: FRAME_STATUS after the clear")
-        runs.append((t0, enabled, stopped, restart, resumed, cleared))
+        await bench.wait_until(restart_tick + 300)
+        await check_frame_status(scenario, restart_tick, 0, what)
+        cleared = await clear_until_quiet(scenario, restart_tick + clear_at, what)
+        runs.append((t0, enabled, stopped, restart_tick, resumed, cleared))
     bench.sync_off()
 
     await scenario.collect()
-    scenario.ticks = [tick for t0, _, _, restart, _, _ in runs for tick in (t0, restart)]
+    scenario.ticks = [tick for t0, _, _, restart_tick, _, _ in runs for tick in (t0, restart_tick)]
     model = predict(scenario)
-    for t0, enabled, stopped, restart, resumed, cleared in runs:
+    for t0, enabled, stopped, restart_tick, resumed, cleared in runs:
         model.run_schedule(scenario.lists, [t0], 1, enable=enabled, stop=stopped, aperiodic=False)
-        model.run_schedule(scenario.lists, [restart], 1, enable=resumed, stop=cleared, aperiodic=False)
+        model.run_schedule(scenario.lists, [restart_tick], 1, enable=resumed, stop=cleared, aperiodic=False)
     trial = [(0, REGS.EV_END_COMPLETED)] + [(index, REGS.EV_END_SKIPPED) for index in (1, 2, 0, 1, 2)]
     ends = [(entry.index, entry.code) for entry in scenario.log.entries if entry.code in END_CODES]
     checker.equal(ends, trial * len(runs), "end records in log order")
+    check_end_order(checker, model, scenario.log.entries)
+    await verify(scenario, model, late=False)
+    checker.check()
+
+
+@cocotb.test()
+async def enable_cleared_after_two_restarts_inside_one_message(dut):
+    """The RT-BC of frame 0 runs on while frames are stopped and started again with START_TIME twice, each stop
+    3000 or 5000 clocks into frame 0 and each start at the next tick, so frame 0 begins three times inside the
+    RT-BC. ENABLE is then cleared early or late in the last frame 0, or after the tick that begins frame 1. Every
+    stop, and that tick, must skip the entries of the frame the last tick began, once each after the RT-BC, and
+    end nothing of a frame that never began."""
+    bench, scenario, first = await long_message_frames(dut, "enable_cleared_after_two_restarts_inside_one_message",
+                                                      11)
+    period = scenario.settings.minor_period
+    host = scenario.host
+    checker = scenario.checker
+    runs = []
+    for clear_at in (500, 11_500, period + 3000):
+        t0, enabled = await enable_frame_zero(bench, host, first, period)
+        stopped, resumed = await restart(bench, host, t0 + 5000, t0 + 10_000)
+        second = t0 + period
+        what = f"clear {clear_at} clocks after the second restart"
+        await bench.wait_until(second + 300)
+        await check_frame_status(scenario, second, 0, f"{what}, first restart")
+        paused, again = await restart(bench, host, second + 3000, second + 10_000)
+
+        third = second + period
+        ticks = [third + period * frame for frame in range(1 + clear_at // period)]
+        for frame, tick in enumerate(ticks):
+            await bench.wait_until(tick + 300)
+            await check_frame_status(scenario, tick, frame, f"{what}, frame {frame}")
+        cleared = await clear_until_quiet(scenario, third + clear_at, what)
+        runs.append(([t0], enabled, stopped))
+        runs.append(([second], resumed, paused))
+        runs.append((ticks, again, cleared))
+    bench.sync_off()
+
+    await scenario.collect()
+    scenario.ticks = [tick for ticks, _, _ in runs for tick in ticks]
+    model = predict(scenario)
+    for ticks, enabled, stopped in runs:
+        model.run_schedule(scenario.lists, ticks, len(ticks), enable=enabled, stop=stopped, aperiodic=False)
+    expected = []
+    for ticks, _, cleared in runs[2::3]:
+        long_runs = [message for message in model.messages
+                     if message.index == 0 and message.attempts and message.attempts[0].start < ticks[0]]
+        checker.expect(long_runs and long_runs[-1].end > cleared,
+                       f"model: the RT-BC must still run at the clear at {cleared}")
+        skipped = (1, 2) + (0, 1, 2) * 2 + (3, 4, 5) * (len(ticks) - 1)
+        expected += [(0, REGS.EV_END_COMPLETED)] + [(index, REGS.EV_END_SKIPPED) for index in skipped]
+    ends = [(entry.index, entry.code) for entry in scenario.log.entries if entry.code in END_CODES]
+    checker.equal(ends, expected, "end records in log order")
     check_end_order(checker, model, scenario.log.entries)
     await verify(scenario, model, late=False)
     checker.check()
