@@ -15,6 +15,12 @@ ARM_SLACK = 64
 # clocks before its start, so a head can run ahead of it until then
 OFFER_LEAD = 64
 
+# an entry of the next frame that an early tick finds not yet offered is
+# offered at the tick, and with an offset below OFFER_LEAD its start can come
+# up to this many clocks after T0; the specification gives no figure, so this
+# is the model's allowance, and the start's lateness is taken from the pins
+TICK_OFFER_SLACK = 16
+
 # places shared by queued entries and flushed entries whose ends have not
 # passed the retry engine
 SHARED_PLACES = 32
@@ -117,7 +123,21 @@ class FrameModel(Model):
         accepted = getattr(message, "accepted", None)
         if accepted is not None:
             self.engine_busy.append((accepted, message.end))
+        if getattr(message, "offered_at_tick", False):
+            self.late_from_pins(message)
         return message
+
+    def late_from_pins(self, message):
+        """A start that the model allows a window for is late by the lateness
+        of the start the attempt was anchored on."""
+        if not message.attempts or message.lateness > 1:
+            return
+        start = message.attempts[0].start
+        if start - message.target > 1:
+            message.lateness = start - message.target
+            self.counters["late"] += 1
+            self.log(REGS.EV_LATE_START, message.index, message.descriptor.preferred_bus, 0, message.lateness,
+                     start, check_attempt=False)
 
     def next_start(self, earliest, hold=None):
         start, slack = super().next_start(earliest, hold)
@@ -538,9 +558,14 @@ class FrameModel(Model):
         if limit is not None and start > limit:
             return False
         self.walk_time = message.accepted
+        offered_at_tick = self.armed_at is not None and self.ahead_base is not None \
+            and self.ahead_base + offset - OFFER_LEAD > t0
         self.armed_at = None
         if out_of_order:
             self.arm_slack = ARM_SLACK
+        if offered_at_tick and t0 + TICK_OFFER_SLACK > target:
+            message.offered_at_tick = True
+            self.arm_slack = t0 + TICK_OFFER_SLACK - target
         self.run(message, earliest)
         self.last_scheduled = message
         return True
@@ -548,14 +573,18 @@ class FrameModel(Model):
     def acceptance(self, t0, offset, out_of_order, now):
         """When the engine takes a scheduled entry: once it is free, and not
         before OFFER_LEAD ahead of its start, which for an entry of the next
-        frame counts from MINOR_PERIOD of the current one. An out-of-order
-        entry, and frame 0's first while frames wait when its offset is below
-        OFFER_LEAD, are taken at once."""
+        frame counts from MINOR_PERIOD of the current one, or from the tick
+        when that comes first. An out-of-order entry, and frame 0's first while
+        frames wait when its offset is below OFFER_LEAD, are taken at once."""
         free = now if self.armed_at is None else self.armed_at
         if out_of_order or (self.armed_at is not None and self.ahead_base is None):
             return free
-        base = t0 if self.armed_at is None else min(self.ahead_base, t0)
-        return max(free, base + offset - OFFER_LEAD)
+        if self.armed_at is None:
+            return max(free, t0 + offset - OFFER_LEAD)
+        ahead = self.ahead_base + offset - OFFER_LEAD
+        if ahead <= t0:
+            return max(free, ahead)
+        return max(free, t0, t0 + offset - OFFER_LEAD)
 
     def run_unscheduled(self, now, until=None, aperiodic=True):
         """ENABLE clear: queued entries run as soon as they can."""

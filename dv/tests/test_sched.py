@@ -594,3 +594,61 @@ async def enable_cleared_after_two_restarts_inside_one_message(dut):
     check_end_order(checker, model, scenario.log.entries)
     await verify(scenario, model, late=False)
     checker.check()
+
+
+@cocotb.test()
+async def early_tick_before_a_short_offset(dut):
+    """Each tick after the first comes 300 or 700 clocks before MINOR_PERIOD has passed, and each frame holds one
+    BC-RT at offset 0, 3, 6, 10 or 40. Every start must be within a clock of T0 + offset or logged as LATE_START
+    with its lateness; the lateness seen for each offset is reported."""
+    rng = rng_for(12)
+    period = 12_000
+    offsets = (0, 3, 6, 10, 40)
+    early = (300,) * len(offsets) + (700,) * len(offsets)
+    bench, scenario = await open_scenario(dut, "early_tick_before_a_short_offset", minor_period=period,
+                                          minor_count=len(offsets), gap=200, timeout=900)
+    good_rts(scenario, rng)
+    for minor, offset in enumerate(offsets):
+        scenario.add(minor + 1, plain(scenario, minor + 3, 1, bus=minor & 1, log_success=True))
+        scenario.schedule(minor, minor + 1, offset)
+    await scenario.load()
+    cycles = [bench.now() + 3000]
+    for clocks in early:
+        cycles.append(cycles[-1] + period - clocks)
+    await begin_ticks(scenario, cycles)
+    for frame, tick in enumerate(scenario.ticks):
+        await bench.wait_until(tick + 6000)
+        await check_frame_status(scenario, tick, frame % len(offsets), f"frame {frame}")
+    await finish(scenario)
+
+    # an early tick finds the next frame's entry not yet offered, so the model
+    # allows a start at offsets below 16 up to 16 clocks after T0 and takes
+    # the lateness from the pins
+    model = await check_run(scenario)
+
+    checker = scenario.checker
+    check_end_order(checker, model, scenario.log.entries)
+    entries = schedule_entries(scenario.lists, scenario.ticks, len(offsets), scenario.frames)
+    deviations = start_deviations(scenario)
+    checker.equal(len(deviations), len(entries), "scheduled starts")
+    late = {entry.index: [] for entry in entries}
+    for entry in scenario.log.entries:
+        if entry.code == REGS.EV_LATE_START:
+            late[entry.index].append(entry.detail)
+    seen = {offset: [] for offset in offsets}
+    for frame, (entry, lateness) in enumerate(zip(entries, deviations)):
+        offset = offsets[frame % len(offsets)]
+        what = f"frame {frame} offset {offset}"
+        checker.expect(lateness >= -1, f"{what}: started {-lateness} clocks early")
+        if lateness > 1:
+            recorded = lateness in late[entry.index]
+            checker.expect(recorded, f"{what}: {lateness} clocks late with LATE_START {late[entry.index]}")
+            if recorded:
+                late[entry.index].remove(lateness)
+        if frame:
+            seen[offset].append(lateness)
+    checker.equal({index: details for index, details in late.items() if details}, {},
+                  "LATE_START records with no start that late")
+    for offset, values in seen.items():
+        dut._log.info(f"offset {offset}: lateness after early ticks {values}")
+    checker.check()
