@@ -5,10 +5,10 @@ import cocotb
 from axi import OKAY, SLVERR
 from bench import start_log_reader
 from bus import SYNC_HALF, WORD
-from frames import (END_CODES, check_end_order, check_run, finish, good_rts, inject_status, open_scenario, plain,
-                    predict, rng_for, settle, span, start_deviations, verify)
+from frames import (END_CODES, check_end_order, check_frame_status, check_run, finish, good_rts, inject_status,
+                    line_idle, open_scenario, plain, predict, rng_for, settle, span, start_deviations, verify)
 from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
-from model_frames import FIT_LEAD
+from model_frames import ARM_SLACK, FIT_LEAD
 from monitors import read_counters
 from regs import REGS
 from rt import Behaviour, Reply, mode_command
@@ -558,11 +558,76 @@ async def heads_fit_while_the_next_frames_entry_waits(dut):
         [(0, 5000, 2), (0, 9500, 4), (1, 8000, 5)], 3, {2: (0, SHORT_PERIOD), 4: (1, 4000), 5: (1, SHORT_PERIOD)})
 
 
+def engine_held(model, time):
+    return any(accepted <= time < end for accepted, end in model.engine_busy)
+
+
+@cocotb.test()
+async def heads_fit_before_frame_zeros_only_entry(dut):
+    """Frame 0's only entry is a BC-RT at offset 20000. A head queued while frames wait for the first tick and one
+    pushed at frame time 300 both fit ahead of it: the first starts right after the tick, the second at its gap
+    release after the first, and the fixed entry still starts within a clock of its offset. Neither the retry
+    engine nor STATUS.MESSAGE is held by the fixed entry before it is accepted."""
+    rng = rng_for(27)
+    period, offset, lead = 26_000, 20_000, 3000
+    bench, scenario = await open_scenario(dut, "heads_fit_before_frame_zeros_only_entry", minor_period=period,
+                                          minor_count=1, gap=200, timeout=900)
+    good_rts(scenario, rng)
+    scenario.add(1, plain(scenario, 30, 1, log_success=True))
+    scenario.add(2, plain(scenario, 5, 2, log_success=True))
+    scenario.add(3, plain(scenario, 6, 3, bus=1, log_success=True))
+    scenario.schedule(0, 1, offset)
+    await scenario.load()
+    await scenario.begin(2, lead, aperiodic=True)
+    host = scenario.host
+    checker = scenario.checker
+    t0 = scenario.ticks[0]
+
+    # before the first tick
+    await host.reg_write(REGS.APER_PUSH, 2)
+    times = [(bench.axi.last_write_time, 2)]
+    await bench.wait_until(t0 - 500)
+    waiting = (bench.now(), await host.reg_read(REGS.STATUS))
+    checker.equal(await host.reg_read(REGS.FRAME_STATUS), 0, "FRAME_STATUS before the first tick")
+    checker.equal(await host.reg_read(REGS.APER_STATUS), 1, "APER_STATUS before the first tick")
+
+    # frame 0, the second head pushed while the first runs
+    await bench.wait_until(t0 + 300)
+    await host.reg_write(REGS.APER_PUSH, 3)
+    times.append((bench.axi.last_write_time, 3))
+    await bench.wait_until(t0 + 15_000)
+    idle = (bench.now(), await host.reg_read(REGS.STATUS))
+    await check_frame_status(scenario, t0, 0, "frame 0")
+    await bench.wait_until(scenario.ticks[1] + 2000)
+    await check_frame_status(scenario, scenario.ticks[1], 0, "frame 1")
+    await finish(scenario)
+    model = await check_run(scenario, pushes=times)
+
+    check_end_order(checker, model, scenario.log.entries)
+    checker.equal(bus_order(scenario), [2, 3, 1, 1], "descriptors on the bus in order")
+    for time, status in (waiting, idle):
+        checker.equal(bool(status & REGS.STATUS_MESSAGE), engine_held(model, time), f"STATUS.MESSAGE at {time}")
+        checker.expect(not status & REGS.STATUS_MESSAGE, f"STATUS.MESSAGE set at {time} with no message accepted")
+    starts = {index: [start for _, start, item in bench.starts()
+                      if item.words and item.words[0].data == scenario.descriptors[index].command1]
+              for index in (2, 3)}
+    if checker.expect(all(len(seen) == 1 for seen in starts.values()), f"head starts {starts}"):
+        first, second = starts[2][0], starts[3][0]
+        checker.expect(t0 <= first <= t0 + ARM_SLACK, f"first head started at {first - t0} from T0")
+        release = line_idle(bench, second) + scenario.settings.gap
+        checker.expect(0 <= second - release <= 1, f"second head started {second - release:+d} from its gap release")
+    deviations = start_deviations(scenario)
+    checker.equal(len(deviations), 2, "fixed starts")
+    checker.expect(max(map(abs, deviations)) <= 1, f"fixed starts {deviations} off T0 + offset")
+    checker.check()
+
+
 # flushes that free the queue's places
 
 LONG_OFFSET = 2000
 LONG_WORDS = 32
 QUEUE_AT = 6000
+ARMED_LEAD = 12_000
 FLUSH = ("flush",)
 RETRIES = 1000
 STATUS = ("status",)
@@ -648,7 +713,7 @@ def end_records(entries):
 
 
 async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words=LONG_WORDS, queue_at=QUEUE_AT,
-                         frames=1, during=None, setup=None, minor_period=200_000):
+                         frames=1, during=None, setup=None, minor_period=200_000, lead=3000):
     """Minor frames that each hold one fixed BC-RT to RT 30, and the queue
     steps from frame time `queue_at` of the first on; every step before the
     first wait must be answered before the first fixed message has left the
@@ -665,7 +730,7 @@ async def flush_in_frame(dut, name, steps, fixed_offset=LONG_OFFSET, fixed_words
     for minor in range(frames):
         scenario.schedule(minor, 1, fixed_offset)
     await scenario.load()
-    await scenario.begin(frames, aperiodic=True)
+    await scenario.begin(frames, lead, aperiodic=True)
     beside = cocotb.start_soon(during(scenario)) if during else None
     await bench.wait_until(scenario.ticks[0] + queue_at)
     seen = await queue_steps(scenario, steps)
@@ -796,19 +861,19 @@ async def flush_of_a_partly_full_queue_frees_every_place(dut):
 
 @cocotb.test()
 async def flush_with_a_fixed_entry_armed_frees_every_place(dut):
-    """Frames run and a one-word fixed BC-RT is armed for frame time 30000 when a full queue is flushed with
-    nothing on the bus; sixteen pushes are taken, the flushed ends follow the fixed message and the new entries
-    run after them in order."""
+    """Frames wait for their first tick and a one-word fixed BC-RT at offset 40 is accepted ahead of it when a full
+    queue is flushed with nothing on the bus; sixteen pushes are taken, the flushed ends follow the fixed message
+    and the new entries run after them in order."""
     flushed, new = range(10, 26), range(40, 56)
     scenario, model, seen = await flush_in_frame(
         dut, "flush_with_a_fixed_entry_armed", pushes(flushed) + [STATUS, FLUSH, STATUS] + pushes(new)
-        + [STATUS], fixed_offset=30_000, fixed_words=1, queue_at=8000)
+        + [STATUS], fixed_offset=40, fixed_words=1, queue_at=-ARMED_LEAD + 1000, lead=ARMED_LEAD)
     checker = scenario.checker
     checker.equal(responses(seen), [OKAY] * 32, "push responses")
     checker.equal(statuses(seen), [16, 0, 16], "APER_STATUS")
     starts = scenario.bench.starts()
-    checker.expect(starts and starts[0][1] >= scenario.ticks[0] + 30_000 and seen[-1][1] < starts[0][1],
-                   "the queue steps must end before the fixed start, with nothing on the bus")
+    checker.expect(starts and starts[0][1] >= scenario.ticks[0] + 40 and seen[-1][1] < scenario.ticks[0],
+                   "the queue steps must end before the first tick, with nothing on the bus")
     check_flushed_and_new(scenario, flushed, new)
     await judge(scenario, model, seen)
 

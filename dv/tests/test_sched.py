@@ -3,9 +3,9 @@ from dataclasses import replace
 import cocotb
 
 from bench import start_log_reader
-from frames import (END_CODES, begin_ticks, check_end_order, check_run, finish, good_rts, inject_status, next_scenario,
-                    open_scenario, plain, predict, random_descriptor, rng_for, run_frames, settle, span,
-                    start_deviations, verify)
+from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_run, finish, good_rts,
+                    inject_status, next_scenario, open_scenario, plain, predict, random_descriptor, rng_for, run_frames,
+                    settle, span, start_deviations, verify)
 from model import SKIPPED, Policy, decode_result
 from monitors import read_counters, schedule_entries
 from regs import REGS
@@ -258,23 +258,6 @@ async def out_of_order_and_equal_offsets(dut):
     scenario.checker.check()
 
 
-async def check_frame_status(scenario, tick, minor, what):
-    """FRAME_STATUS read after `tick` names `minor` and the frame time of the
-    read, and STATUS.RUNNING is set."""
-    bench = scenario.bench
-    host = scenario.host
-    checker = scenario.checker
-    before = bench.now()
-    frame_status = await host.reg_read(REGS.FRAME_STATUS)
-    after = bench.now()
-    status = await host.reg_read(REGS.STATUS)
-    checker.expect(status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING while frames run")
-    checker.equal(frame_status & REGS.FRAME_INDEX_MASK, minor, f"{what}: FRAME_STATUS minor frame")
-    time = frame_status >> REGS.FRAME_TIME_SHIFT
-    low, high = before - tick, after - tick
-    checker.expect(low - 4 <= time <= high, f"{what}: FRAME_STATUS frame time {time}, read between {low} and {high}")
-
-
 async def start_time_case(bench, scenario, rng, name, ticks_before, offset_from_sync):
     """START_TIME set `offset_from_sync` clocks after the sync cycle of the tick
     `ticks_before` ticks after ENABLE; frames must begin at the first tick
@@ -464,16 +447,14 @@ async def write_start_time(host, time):
     await host.reg_write(REGS.START_TIME_HI, time >> 32)
 
 
-@cocotb.test()
-async def enable_cleared_again_after_a_restart_inside_one_message(dut):
-    """Frame 0 starts a 32-word RT-BC and ENABLE is cleared 5000 clocks in, which skips the rest of frame 0. START_TIME
-    is set 10000 clocks after that T0 and ENABLE set again, so frame 0 begins anew at the next tick while the RT-BC
-    still runs, and ENABLE is cleared a second time at one of four points of that frame. The second clear must skip
-    the three entries of the new frame 0, once each after the RT-BC, and end nothing of frames 1 and 2."""
-    rng = rng_for(10)
+async def long_message_frames(dut, name, seed):
+    """Three minor frames of 12000 clocks with three one-word BC-RTs each, the
+    first of frame 0 a 32-word RT-BC (descriptor 0) at offset 100 that
+    outlasts three frames, and the sync strobe running; returns the bench,
+    the scenario and the first sync cycle."""
+    rng = rng_for(seed)
     period = 12_000
-    bench, scenario = await open_scenario(dut, "enable_cleared_again_after_a_restart_inside_one_message",
-                                          minor_period=period, minor_count=3)
+    bench, scenario = await open_scenario(dut, name, minor_period=period, minor_count=3)
     good_rts(scenario, rng)
     scenario.add(0, make_descriptor(scenario, rng, "rt_bc", 3, 0, words=32, log_success=True))
     for index in range(1, 9):
@@ -488,43 +469,186 @@ async def enable_cleared_again_after_a_restart_inside_one_message(dut):
     scenario.reader = start_log_reader(bench, scenario.log)
     first = bench.now() + 3000
     await bench.sync(first, period)
+    return bench, scenario, first
 
+
+async def enable_frame_zero(bench, host, first, period):
+    """Frame 0 from the first tick at least 2000 clocks ahead; returns its T0
+    and the answer time of the ENABLE write."""
+    ahead = bench.now() + 2000 - first
+    t0 = first + 1 + period * -(-ahead // period)
+    await write_start_time(host, t0 - 1)
+    return t0, await bench.enable()
+
+
+async def restart(bench, host, stop_at, start_time):
+    """ENABLE cleared at `stop_at`, then START_TIME written and ENABLE set
+    again; returns the answer times of the clear and the set."""
+    await bench.wait_until(stop_at)
+    stopped = await bench.enable(on=False)
+    await write_start_time(host, start_time)
+    return stopped, await bench.enable()
+
+
+async def clear_until_quiet(scenario, at, what):
+    """ENABLE cleared at `at`, then quiet buses, with frames stopped and
+    FRAME_STATUS 0; returns the answer time of the clear."""
+    bench = scenario.bench
+    host = scenario.host
+    checker = scenario.checker
+    await bench.wait_until(at)
+    cleared = await bench.enable(on=False)
+    await settle(bench)
+    status = await host.reg_read(REGS.STATUS)
+    checker.expect(not status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING set after the clear")
+    checker.equal(await host.reg_read(REGS.FRAME_STATUS), 0, f"{what}: FRAME_STATUS after the clear")
+    return cleared
+
+
+@cocotb.test()
+async def enable_cleared_again_after_a_restart_inside_one_message(dut):
+    """Frame 0 starts a 32-word RT-BC and ENABLE is cleared 5000 clocks in, which skips the rest of frame 0. START_TIME
+    is set 10000 clocks after that T0 and ENABLE set again, so frame 0 begins anew at the next tick while the RT-BC
+    still runs, and ENABLE is cleared a second time at one of four points of that frame. The second clear must skip
+    the three entries of the new frame 0, once each after the RT-BC, and end nothing of frames 1 and 2."""
+    bench, scenario, first = await long_message_frames(
+        dut, "enable_cleared_again_after_a_restart_inside_one_message", 10)
+    period = scenario.settings.minor_period
     host = scenario.host
     checker = scenario.checker
     runs = []
     for clear_at in (500, 4500, 8500, 11_500):
-        ahead = bench.now() + 2000 - first
-        t0 = first + 1 + period * -(-ahead // period)
-        await write_start_time(host, t0 - 1)
-        enabled = await bench.enable()
-        await bench.wait_until(t0 + 5000)
-        stopped = await bench.enable(on=False)
-        await write_start_time(host, t0 + 10_000)
-        resumed = await bench.enable()
+        t0, enabled = await enable_frame_zero(bench, host, first, period)
+        stopped, resumed = await restart(bench, host, t0 + 5000, t0 + 10_000)
 
-        restart = t0 + period
+        restart_tick = t0 + period
         what = f"second clear {clear_at} clocks into the new frame 0"
-        await bench.wait_until(restart + 300)
-        await check_frame_status(scenario, restart, 0, what)
-
-        await bench.wait_until(restart + clear_at)
-        cleared = await bench.enable(on=False)
-        await settle(bench)
-        status = await host.reg_read(REGS.STATUS)
-        checker.expect(not status & REGS.STATUS_RUNNING, f"{what}: STATUS.RUNNING set after the clear")
-        checker.equal(await host.reg_read(REGS.FRAME_STATUS), 0, f"{what}: FRAME_STATUS after the clear")
-        runs.append((t0, enabled, stopped, restart, resumed, cleared))
+        await bench.wait_until(restart_tick + 300)
+        await check_frame_status(scenario, restart_tick, 0, what)
+        cleared = await clear_until_quiet(scenario, restart_tick + clear_at, what)
+        runs.append((t0, enabled, stopped, restart_tick, resumed, cleared))
     bench.sync_off()
 
     await scenario.collect()
-    scenario.ticks = [tick for t0, _, _, restart, _, _ in runs for tick in (t0, restart)]
+    scenario.ticks = [tick for t0, _, _, restart_tick, _, _ in runs for tick in (t0, restart_tick)]
     model = predict(scenario)
-    for t0, enabled, stopped, restart, resumed, cleared in runs:
+    for t0, enabled, stopped, restart_tick, resumed, cleared in runs:
         model.run_schedule(scenario.lists, [t0], 1, enable=enabled, stop=stopped, aperiodic=False)
-        model.run_schedule(scenario.lists, [restart], 1, enable=resumed, stop=cleared, aperiodic=False)
+        model.run_schedule(scenario.lists, [restart_tick], 1, enable=resumed, stop=cleared, aperiodic=False)
     trial = [(0, REGS.EV_END_COMPLETED)] + [(index, REGS.EV_END_SKIPPED) for index in (1, 2, 0, 1, 2)]
     ends = [(entry.index, entry.code) for entry in scenario.log.entries if entry.code in END_CODES]
     checker.equal(ends, trial * len(runs), "end records in log order")
     check_end_order(checker, model, scenario.log.entries)
     await verify(scenario, model, late=False)
+    checker.check()
+
+
+@cocotb.test()
+async def enable_cleared_after_two_restarts_inside_one_message(dut):
+    """The RT-BC of frame 0 runs on while frames are stopped and started again with START_TIME twice, each stop
+    3000 or 5000 clocks into frame 0 and each start at the next tick, so frame 0 begins three times inside the
+    RT-BC. ENABLE is then cleared early or late in the last frame 0, or after the tick that begins frame 1. Every
+    stop, and that tick, must skip the entries of the frame the last tick began, once each after the RT-BC, and
+    end nothing of a frame that never began."""
+    bench, scenario, first = await long_message_frames(dut, "enable_cleared_after_two_restarts_inside_one_message",
+                                                      11)
+    period = scenario.settings.minor_period
+    host = scenario.host
+    checker = scenario.checker
+    runs = []
+    for clear_at in (500, 11_500, period + 3000):
+        t0, enabled = await enable_frame_zero(bench, host, first, period)
+        stopped, resumed = await restart(bench, host, t0 + 5000, t0 + 10_000)
+        second = t0 + period
+        what = f"clear {clear_at} clocks after the second restart"
+        await bench.wait_until(second + 300)
+        await check_frame_status(scenario, second, 0, f"{what}, first restart")
+        paused, again = await restart(bench, host, second + 3000, second + 10_000)
+
+        third = second + period
+        ticks = [third + period * frame for frame in range(1 + clear_at // period)]
+        for frame, tick in enumerate(ticks):
+            await bench.wait_until(tick + 300)
+            await check_frame_status(scenario, tick, frame, f"{what}, frame {frame}")
+        cleared = await clear_until_quiet(scenario, third + clear_at, what)
+        runs.append(([t0], enabled, stopped))
+        runs.append(([second], resumed, paused))
+        runs.append((ticks, again, cleared))
+    bench.sync_off()
+
+    await scenario.collect()
+    scenario.ticks = [tick for ticks, _, _ in runs for tick in ticks]
+    model = predict(scenario)
+    for ticks, enabled, stopped in runs:
+        model.run_schedule(scenario.lists, ticks, len(ticks), enable=enabled, stop=stopped, aperiodic=False)
+    expected = []
+    for ticks, _, cleared in runs[2::3]:
+        long_runs = [message for message in model.messages
+                     if message.index == 0 and message.attempts and message.attempts[0].start < ticks[0]]
+        checker.expect(long_runs and long_runs[-1].end > cleared,
+                       f"model: the RT-BC must still run at the clear at {cleared}")
+        skipped = (1, 2) + (0, 1, 2) * 2 + (3, 4, 5) * (len(ticks) - 1)
+        expected += [(0, REGS.EV_END_COMPLETED)] + [(index, REGS.EV_END_SKIPPED) for index in skipped]
+    ends = [(entry.index, entry.code) for entry in scenario.log.entries if entry.code in END_CODES]
+    checker.equal(ends, expected, "end records in log order")
+    check_end_order(checker, model, scenario.log.entries)
+    await verify(scenario, model, late=False)
+    checker.check()
+
+
+@cocotb.test()
+async def early_tick_before_a_short_offset(dut):
+    """Each tick after the first comes 300 or 700 clocks before MINOR_PERIOD has passed, and each frame holds one
+    BC-RT at offset 0, 3, 6, 10 or 40. Every start must be within a clock of T0 + offset or logged as LATE_START
+    with its lateness; the lateness seen for each offset is reported."""
+    rng = rng_for(12)
+    period = 12_000
+    offsets = (0, 3, 6, 10, 40)
+    early = (300,) * len(offsets) + (700,) * len(offsets)
+    bench, scenario = await open_scenario(dut, "early_tick_before_a_short_offset", minor_period=period,
+                                          minor_count=len(offsets), gap=200, timeout=900)
+    good_rts(scenario, rng)
+    for minor, offset in enumerate(offsets):
+        scenario.add(minor + 1, plain(scenario, minor + 3, 1, bus=minor & 1, log_success=True))
+        scenario.schedule(minor, minor + 1, offset)
+    await scenario.load()
+    cycles = [bench.now() + 3000]
+    for clocks in early:
+        cycles.append(cycles[-1] + period - clocks)
+    await begin_ticks(scenario, cycles)
+    for frame, tick in enumerate(scenario.ticks):
+        await bench.wait_until(tick + 6000)
+        await check_frame_status(scenario, tick, frame % len(offsets), f"frame {frame}")
+    await finish(scenario)
+
+    # an early tick finds the next frame's entry not yet offered, so the model
+    # allows a start at offsets below 16 up to 16 clocks after T0 and takes
+    # the lateness from the pins
+    model = await check_run(scenario)
+
+    checker = scenario.checker
+    check_end_order(checker, model, scenario.log.entries)
+    entries = schedule_entries(scenario.lists, scenario.ticks, len(offsets), scenario.frames)
+    deviations = start_deviations(scenario)
+    checker.equal(len(deviations), len(entries), "scheduled starts")
+    late = {entry.index: [] for entry in entries}
+    for entry in scenario.log.entries:
+        if entry.code == REGS.EV_LATE_START:
+            late[entry.index].append(entry.detail)
+    seen = {offset: [] for offset in offsets}
+    for frame, (entry, lateness) in enumerate(zip(entries, deviations)):
+        offset = offsets[frame % len(offsets)]
+        what = f"frame {frame} offset {offset}"
+        checker.expect(lateness >= -1, f"{what}: started {-lateness} clocks early")
+        if lateness > 1:
+            recorded = lateness in late[entry.index]
+            checker.expect(recorded, f"{what}: {lateness} clocks late with LATE_START {late[entry.index]}")
+            if recorded:
+                late[entry.index].remove(lateness)
+        if frame:
+            seen[offset].append(lateness)
+    checker.equal({index: details for index, details in late.items() if details}, {},
+                  "LATE_START records with no start that late")
+    for offset, values in seen.items():
+        dut._log.info(f"offset {offset}: lateness after early ticks {values}")
     checker.check()
