@@ -469,14 +469,17 @@ ping-pong transmit swap are decided two clocks after acceptance, from the
 demoted bitmap and ``swap_toggle`` in that cycle, so a swap toggle or
 ``HEALTH_RESTORE`` written later applies from the next instance. When a tick
 comes earlier than ``MINOR_PERIOD`` after the previous one, an entry of the
-new frame whose offset is below 64 is accepted only at the tick and can
-start late, which is logged as ``LATE_START``.
+new frame whose offset is below 64 is accepted only at the tick and starts
+no earlier than ``T0 + 7``, logged as ``LATE_START`` when that is late.
 
 At a tick, every entry of the previous frame that has not started (including
 one accepted and waiting) is withdrawn and ends once as ``SKIPPED``. When any
 entry was withdrawn, or a message of the previous frame is still in progress,
 the tick also logs ``FRAME_OVERRUN`` with the index of the frame that
-overran. A message in progress is never cut. Entries of the new frame whose
+overran. For this a message is in progress up to the cycle 25 clocks after
+its last response's line goes idle, or up to ``D + 87`` when nothing
+answered, so a ``sync_i`` pulse in that cycle still logs the overrun. A
+message in progress is never cut. Entries of the new frame whose
 offsets pass meanwhile start late.
 
 Clearing ``CTRL.ENABLE`` lets the message in progress finish with its
