@@ -238,6 +238,17 @@ Frame scheduler
        nothing
      - ``test_sched.enable_cleared_again_after_a_restart_inside_one_message``
      - ``end_cg.scheduled.skipped``, ``c_frames_begin``
+   * - ``ENABLE`` cleared and set twice while one message spans both
+       restarts, then cleared in the last frame 0 or in frame 1. Only the
+       entries of the frame the last tick began are skipped
+     - ``test_sched.enable_cleared_after_two_restarts_inside_one_message``
+     - ``end_cg.scheduled.skipped``, ``c_frames_begin``
+   * - a tick 300 or 700 clocks before ``MINOR_PERIOD`` with the next
+       frame's first entry at offset 0 to 40: the entry is accepted at the
+       tick, starts at ``T0 + 7`` at the earliest and logs ``LATE_START``
+       with its lateness
+     - ``test_sched.early_tick_before_a_short_offset``
+     - ``event_cg.code.late_start``
    * - the first tick swept across the ``ENABLE`` write
      - ``test_closure.first_tick_swept_across_the_enable_write``
      - ``c_frames_begin``
@@ -292,7 +303,7 @@ Aperiodic messages
      - ``test_aperiodic.push_to_a_full_queue_is_refused``
      - ``c_aperiodic_queue_full``
    * - a flush frees every place at once, during a 32-word message, with a
-       fixed entry armed, with nothing running and for a partly full queue,
+       fixed entry accepted before the first tick, with nothing running and for a partly full queue,
        and the new entries run in order behind the flushed ends
      - ``test_aperiodic.flush_of_a_full_queue_during_a_long_message_frees_every_place``,
        ``test_aperiodic.flush_with_a_fixed_entry_armed_frees_every_place``,
@@ -337,6 +348,11 @@ Aperiodic messages
        already captured
      - ``test_aperiodic.head_fits_after_the_last_entry_of_the_frame``,
        ``test_aperiodic.heads_fit_while_the_next_frames_entry_waits``
+     - ``c_aperiodic_in_frame``
+   * - heads queued before the first tick and pushed early in frame 0 run
+       ahead of frame 0's only entry at a large offset, which is not
+       accepted (``STATUS.MESSAGE`` 0) until 64 clocks before its start
+     - ``test_aperiodic.heads_fit_before_frame_zeros_only_entry``
      - ``c_aperiodic_in_frame``
 
 Host access and message RAM
