@@ -9,7 +9,10 @@ comparator at 100 MHz is the first. Each block is usable alone.
 | --- | --- | --- | --- |
 | bus controller | `ep_bc` | `rtl/ep_bc.f` | version 1.1 (changes since 1.0 below) |
 | remote terminal | `ep_rt` | `rtl/ep_rt.f` | version 1.0 |
-| lockstep comparator | `ep_lockstep` | `rtl/ep_lockstep.f` | first version, every feature of its specification built and tested at the top level |
+| lockstep comparator | `ep_lockstep` | `rtl/ep_lockstep.f` | version 1.0, its first, with every feature of its specification built and tested at the top level |
+
+Each block's `VERSION` register gives its version, the major number in bits
+15:8 and the minor in bits 7:0 (`0x00000101` for the bus controller).
 
 The units that two blocks use (Manchester encoder, decoder, synchronizer,
 reset and RAM wrappers, AXI4-Lite slave, RAM arbiter) and the word-level types
@@ -89,7 +92,7 @@ against the Python reference model in `dv/tb`.
   proved equivalent to the moved RTL (`make equiv-routed` on that netlist).
 - The decoder's half-bit grid, held crossing and majority decision moved to
   `ep_mnch_dec_grid`. The decoder before the split was proved equivalent to
-  the split RTL (`make equiv-unit`).
+  the split RTL (`make equiv-unit`, before the hold changes below).
 - The decoder flags a Manchester error when the crossing after a late
   mid-bit crossing comes 34 to 48 clocks later, so a bit with no mid-bit
   crossing followed by an early crossing is no longer taken as good.
@@ -97,7 +100,7 @@ against the Python reference model in `dv/tb`.
   registered copy of its upper part less one, so no 64-bit carry chain
   follows the sync decision. The tag at the outputs is unchanged: the
   decoder before the change was proved equivalent to the new RTL
-  (`make equiv-unit`).
+  (`make equiv-unit`, before the hold changes below).
 - The encoder has a stop input (`stop_i`) that the remote terminal uses. The
   bus controller ties it to 0.
 - A flush while a hold returns an accepted aperiodic head to the queue is
@@ -106,8 +109,24 @@ against the Python reference model in `dv/tb`.
 - Synthesis builds for nine tenths of the period and times the netlist at
   the real clock, so the estimate shows the logic's own margin rather than
   the area recovery's.
+- The retry engine accepts a scheduled entry no earlier than 64 clocks
+  before its start, so an aperiodic head that fits ahead of it runs first.
+  An accepted entry used to hold the engine for up to a frame, and such a
+  head ended as `FIT_TIMEOUT`.
+- An `ENABLE` clear after the frames were started again inside one message
+  withdraws the frame that the last tick began, not the next one.
+- The decoder holds a start until the end of a received word that an idle
+  line cuts short, so the gap after a faulty response is kept, and its
+  decision hold lasts while the line stays active. The remote terminal's
+  reply waits in the same way.
+- `VERSION` reads `0x00000101`, and the register header gives its fields.
+- The AXI slave's request assertions are switched off from the fall of
+  `rst_ni`, so a manager may drop its valids as reset falls.
+- The layout places the kit's decap cells with the fillers.
 
-Layout, equivalence and the gate-level runs were repeated on the 1.1 RTL.
+Layout, equivalence and the gate-level runs were repeated on the 1.1 RTL
+with these changes, for the remote terminal and the lockstep comparator as
+well.
 
 ## Remote terminal
 
@@ -164,6 +183,10 @@ top-level test checked against the Python reference model in `dv/rt/tb`.
   `ENABLE` with parity and address checks, saturating counters, sticky
   interrupt causes with a mask and `irq_o`, event log ring with overflow
   count, RAM arbiter, post-reset pass over every state row.
+
+The decoder's hold changes and the AXI slave's assertion change listed
+under the bus controller's changes in 1.1 apply to the remote terminal as
+well, and its layout was repeated with them.
 
 ## Lockstep comparator
 
@@ -341,9 +364,10 @@ The bus controller has about 31,000 cells after synthesis and the remote
 terminal about 23,000, fewer than 40,000, so `make pnr` and `make pnr-rt`
 lay each out whole. The lockstep comparator has about 55,000, and
 `make pnr-lockstep` lays it out whole too, because that run finished in
-about 15 minutes. A `make pnr` run took about 4
-minutes with five layout threads, synthesis and the routed equivalence check
-included. The message RAM wrapper `rtl/common/lib/ep_sram_2048x64.sv`
+101 seconds with four layout threads. A `make pnr` run took 59 seconds
+with four layout threads, synthesis and the routed equivalence check
+included. The empty rows of every layout hold the kit's decap cells
+(`sg13g2_decap_8`, `sg13g2_decap_4`) and fill cells, placed after routing. The message RAM wrapper `rtl/common/lib/ep_sram_2048x64.sv`
 instantiates `RM_IHPSG13_1P_2048x64_c2_bm_bist` when `SYNTHESIS` is defined
 and holds a behavioural model otherwise.
 
@@ -417,10 +441,12 @@ read again.
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
 | mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
 | protocol models | no error, no deadlock | both pass | `make model` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,010 cells (5,736 flops), area 997,098 µm² with the RAM macro, met with 1.78 ns by the synthesis estimate at 64 MHz | `make synth` |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 40,851 cells (fill excluded) with the RAM macro, 1,120,272 µm² in a 1,457,531 µm² core (76.9 %), die 1280 × 1220 µm; worst setup slack +5.254 ns slow, +5.685 ns fast; worst hold slack +0.327 ns slow, +0.108 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,145 cells (5,742 flops), area 998,361 µm² with the RAM macro, met with 1.66 ns by the synthesis estimate at 64 MHz | `make synth` (in `make pnr`) |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 40,920 cells (fill and decap excluded) with the RAM macro, 1,120,517 µm² in a 1,457,531 µm² core (76.9 %), die 1280 × 1220 µm, and 25,245 decap and 14,958 fill cells; worst setup slack +3.919 ns slow (`chip_time_i[1]` to `u_sched.u_timer.start_reached_q`), +5.361 ns fast; worst hold slack +0.238 ns slow, +0.145 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr` (`make equiv-routed`), `make equiv-synth` |
-| equivalence, the decoder before the split against the split RTL, and the decoder before the tag change against the new RTL | proved | equivalent, 155 outputs compared, 0 differences, in each | `make equiv-unit` |
+| equivalence, the decoder before the split against the split RTL, and the decoder before the tag change against the new RTL, both before the hold changes | proved | equivalent, 155 outputs compared, 0 differences, in each (1.1 before the hold changes) | `make equiv-unit` |
+| equivalence, a netlist of the current decoder against its RTL | proved | equivalent, 155 outputs compared, 0 differences | `make synth-unit`, `make equiv-unit` |
+| Metal1 rules of the kit's DRC deck on the final GDS, with the decap cells | no violation | 0 markers (the deck's `metal1` table alone, without the density and extra rules) | the kit's `run_drc.py` on the GDS of `make pnr`, run by hand |
 | synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls (checked over 616 cycles), AXI valids and readies known and 0 in reset (614 cycles), one write and one read served after reset | `make gate` (`gate-reset`) |
 | one BC-RT message on the synthesized netlist | passes | passes: a 4-word BC-RT at offset 0, start deviation 0 clocks, checked against the model | `make gate` (`gate-bc-rt`) |
 
@@ -428,11 +454,11 @@ The five latest paths of `make synth` at the slow corner:
 
 | Slack | Start | End |
 | --- | --- | --- |
-| 1.78 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[21]` |
-| 1.88 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[23]` |
-| 1.90 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[24]` |
-| 1.91 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[17]` |
-| 2.18 ns | `chip_time_i[1]` | `u_sched.u_timer.start_reached_q` |
+| 1.66 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[23]` |
+| 1.69 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[24]` |
+| 1.78 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[22]` |
+| 1.89 ns | `chip_time_i[1]` | `u_sched.u_timer.start_reached_q` |
+| 1.93 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[19]` |
 
 ### Remote terminal
 
@@ -451,8 +477,9 @@ The five latest paths of `make synth` at the slow corner:
 | one transmitter at a time, none on a shut-down bus, both buses idle within two clocks of a supersede strobe, one end record for every validated command, each end within 45,343 clocks of the message's last event | proved | 6 properties proved by k-induction (depth 4) on the command unit, message engine and both encoders with the product's widths; SVA twins pass under random traffic on both buses | `make formal` (`formal-rt_msg`, `formal-sva`) |
 | mutants, 30 rows | every one killed, at most two waived | 27 killed, each by the one test case its row names, 2 proved equivalent on harnesses of their own (13, 18), 1 waived (2); all 30 in CI | `make mutants-rt` |
 | line and branch coverage of `rtl/rt` | 90 % | 99.0 % of 608 points after the listed exclusions (`rtl/common` 93.4 % of 349, reported apart); 155 of 155 test-plan cover points | `make coverage-rt` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 22,973 cells (4,337 flops), area 871,926 µm² with the RAM macro, met with 2.04 ns by the synthesis estimate at 64 MHz | `make synth-rt` |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 29,815 cells (fill excluded) with the RAM macro, 961,347 µm² in a 1,227,569 µm² core (78.3 %), die 1160 × 1140 µm; worst setup slack +5.287 ns slow, +5.703 ns fast (both `s_axi_wvalid_i` to `s_axi_awready_o`); worst hold slack +0.385 ns slow, +0.116 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-rt` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 23,103 cells (4,359 flops), area 873,465 µm² with the RAM macro, met with 2.12 ns by the synthesis estimate at 64 MHz | `make synth-rt` (in `make pnr-rt`) |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 29,956 cells (fill and decap excluded) with the RAM macro, 962,213 µm² in a 1,227,569 µm² core (78.4 %), die 1160 × 1140 µm, and 19,857 decap and 11,230 fill cells; worst setup slack +5.180 ns slow, +5.651 ns fast (both `s_axi_wvalid_i` to `s_axi_awready_o`); worst hold slack +0.247 ns slow, +0.114 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-rt` |
+| Metal1 rules of the kit's DRC deck on the final GDS, with the decap cells | no violation | 0 markers (the deck's `metal1` table alone, without the density and extra rules) | the kit's `run_drc.py` on the GDS of `make pnr-rt`, run by hand |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 49 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr-rt`, `make equiv-synth-rt` |
 | synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls (checked over 616 cycles), `irq_o`, `sync_o` and the AXI valids and readies known (614 cycles), one write and one read served after reset | `make gate-rt` (`gate-rt-reset`) |
 | one receive and one transmit message on the synthesized netlist | passes | passes: a 4-word receive on bus A and a 4-word transmit on bus B, checked against the model | `make gate-rt` (`gate-rt-message`) |
@@ -461,11 +488,11 @@ The five latest paths of `make synth-rt` at the slow corner:
 
 | Slack | Start | End |
 | --- | --- | --- |
-| 2.04 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[54]` |
-| 2.15 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[53]` |
-| 2.18 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[63]` |
-| 2.22 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[62]` |
-| 2.36 ns | `u_cmd.cmd_valid_q` | `u_msg.u_timer.count_q[14]` |
+| 2.12 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[56]` |
+| 2.13 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[63]` |
+| 2.15 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[61]` |
+| 2.15 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[57]` |
+| 2.28 ns | `g_bus[1].u_dec.u_filter.lag_q[0]` | `g_bus[1].u_dec.u_grid.spread_q[8]` |
 
 ### Lockstep comparator
 
@@ -488,7 +515,8 @@ unless a row says otherwise.
 | mutants, 30 rows | every one killed, at most two waived | 30 killed, each by the one test case its row names; all 30 in CI, 30 seconds on 6 jobs | `make mutants-lockstep` |
 | line and branch coverage of `rtl/lockstep` | 90 % | 99.8 % of 536 points after 21 listed exclusions (`rtl/common` 96.7 % of 30, reported apart); 106 of 106 test-plan cover points; 50 of 56 RTL cover properties of `rtl/lockstep` | `make coverage-lockstep` |
 | synthesis, IHP SG13G2 slow corner, 100 MHz, built for nine tenths of the period | no negative slack | 55,179 cells (9,618 flops), area 897,429 µm², met with 1.03 ns by the synthesis estimate; latest path `core_data_addr_i[7]` to `core_data_gnt_o[0]` | `make synth-lockstep` |
-| layout, IHP SG13G2, whole block, 100 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 73,642 cells (fill excluded), 1,108,339 µm² in a 1,685,295 µm² core (65.8 %), die 1340 × 1340 µm; worst setup slack +1.117 ns slow, +2.650 ns fast (both `core_data_addr_i[22]` to `core_data_gnt_o[0]`); worst hold slack +0.338 ns slow, +0.166 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-lockstep` |
+| layout, IHP SG13G2, whole block, 100 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 73,642 cells (fill and decap excluded), 1,108,339 µm² in a 1,685,295 µm² core (65.8 %), die 1340 × 1340 µm, and 44,178 decap and 27,882 fill cells; worst setup slack +1.114 ns slow, +2.649 ns fast (both `core_data_addr_i[22]` to `core_data_gnt_o[0]`); worst hold slack +0.339 ns slow, +0.166 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-lockstep` |
+| Metal1 rules of the kit's DRC deck on the final GDS, with the decap cells | no violation | 0 markers (the deck's `metal1` table alone, without the density and extra rules) | the kit's `run_drc.py` on the GDS of `make pnr-lockstep`, run by hand |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 370 outputs compared, 0 differences, for each | `make pnr-lockstep`, `make equiv-synth-lockstep` |
 | synthesized netlist started from X | every control output known after reset | the outputs that `rst_ni` holds low known and 0 from its fall (626 cycles), the other control outputs known and 0 in reset (624 cycles), one write and one read served after reset | `make gate-lockstep` (`gate-ls-reset`) |
 | the smoke test's program on the synthesized netlist | passes | passes: memory, slot and device log equal to the instruction-set model | `make gate-lockstep` (`gate-ls-smoke`) |
@@ -503,6 +531,9 @@ unless a row says otherwise.
 | The decoder loses words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs: 117 of 10,000 in `random_sign_transitions`, 48 and 65 with the sender 0.1 % fast and slow (all three in `dv/known_failures.txt`), so `make jitter` fails; the jitter sweep's clean level is about 116 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock, and a chain of them needs a decision that waits for several crossings. Of the 117 lost words of `random_sign_transitions`, 95 carry a Manchester flag (with parity or bit-count flags in 42) and 22 are marked not contiguous with right data; none is missing, extra or valid with wrong data, and the offset forms show the same. The Manchester-error rule for a late mid-bit crossing lost 12 more words at the limit (105 before), because at exactly ±120 ns a valid word and a word with no mid-bit crossing give the same sampled crossings |
 | Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
 | The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
+| A valid sync followed by a line that sticks at one level, or keeps toggling with levels of 76 to 123 clocks without going idle, holds every start of the bus controller on both buses, the alternate-bus retry included, for as long as the line stays so; the remote terminal's reply on that bus is held likewise | the decoder holds a confirmed response until its line goes idle, as the specification states, and the bus controller's start hold is the OR of both decoders; a bound on that hold would change the receiver's rule. Found by reading the RTL, not simulated |
+| A response whose sync begins more than 178 clocks after an onset, on a line that has stayed active since, holds a start only from its sync confirmation, so a start can overlap its first 170 or so clocks | noise that outlasts the decision time must not hold a retry (`test_retry.noise_on_failed_bus_leaves_retry_at_timeout_plus_gap`), so the hold cannot last while the line is active; the bound is 185 clocks for a crossing at the pins and 178 for one taken through a low-low stretch, which the decoder takes up to 7 clocks late; the specification states the bound |
+| `rst_ni` low across only one rising edge is outside the specifications: a held AXI response is still delivered after such a reset, and the decoder filter's `ChangeMatchesLine_A` fires | the reset synchronizer then gives an internal reset of one clock that begins after `rst_ni` has risen; the specifications require at least two edges |
 | The fail-safe of either block cannot trip through the ports | the minimum (43,520 clocks) exceeds the longest legal transmission (42,240 clocks), so their tests force a lower value on an internal net |
 | The timing of reset assertion against the RAM macro is not shown by any test | the internal reset is asserted synchronously by design; RTL simulation cannot show setup and hold of an asynchronous input |
 | `make jitter` and `make jitter-sweep` were not run as single make commands after the decoder change | the machine was loaded, so their patterns and levels were run one a process with the targets' seeds; three sweep patterns (`uniform_crossings`, `slow_late_crossings`, `sender_slow_uniform_crossings`) were not run at 118 ns |
@@ -517,12 +548,14 @@ unless a row says otherwise.
 | 25 line and branch points of `rtl/` are not reached in `make coverage` (98.1 % of 1,317): 20 in the decoder (the held crossing, the late mid-bit and deferred-start paths, the offset clamps and words beyond the jitter limit, which only the decoder testbench drives), the encoder's stop branch (the bus controller ties `stop_i` to 0), `failures` at 0xFFFF (65,535 faults), the frame time at its maximum (2^24 clocks without a tick), an attempt ending with a RAM access pending (a fail-safe trip in a data read) and a sequencer event held back by a full log queue (no stimulus found) | `doc/testplan.rst` lists each point with its reason; the decoder's `mid_missed` branch is driven by `test_dec.manchester_error_before_early_crossing` on the decoder testbench, which the coverage run does not include, and that test fails on a copy with the branch tied off |
 | The exclusions of retry, sequencer and lookahead points added with the closure tests rest on reading the RTL | no formal proof was run for them |
 | Mutants 21 and 32 are waived, not proved | their equivalence proofs on the whole sequencer (25 minutes) and the whole decoder (15 minutes) did not finish |
-| End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or armed ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
-| A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
+| End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or accepted ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
+| After a tick that comes before `MINOR_PERIOD` has elapsed, an entry of the new frame with an offset below 7 starts late, at `T0 + 7`, and is logged as `LATE_START` (measured at offsets 0, 3, 6, 10 and 40 in `test_sched.early_tick_before_a_short_offset`) | the start of a next-frame entry is counted from `MINOR_PERIOD`, so an entry due within 64 clocks of an early tick is accepted only at the tick; the model allows 16 clocks for such a start and takes its lateness from the pins |
+| The reference model counts a scheduled message as in progress for `FRAME_OVERRUN` only up to its last word's End or `D`, while the block counts it up to 25 clocks after its last response's line goes idle, or to `D + 87` (measured by sweeping a tick clock by clock, the specification states it) | no test places a tick in that window, so the model was not changed |
+| A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time, and by up to about 391 clocks while the line stays active past it | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
 | The log writer's row contents are proved only to 18 clocks from reset | k-induction does not close over the writer's event queue |
 | The SVA twins in `dv/formal/sim` do not build under Verilator | Verilator refuses property local variables across a repetition in the consequent, so the twins run on the team's simulator only |
-| The layout's GDS has not been checked with the kit's DRC and LVS decks | only the router's DRC was run (detailed routing, and a check of the final layout with fill) |
-| The 0.2 ns hold margin costs about 6,500 hold buffers (about 9 % of cell area, measured on 1.0) and is not reached at the fast corner (+0.108 ns) | the clock tree's latency spans about 0.16 to 1.03 ns; hold is met at both corners |
+| The layout's GDS has been checked with the Metal1 rules of the kit's DRC deck only, and not with its LVS deck | the router's DRC (detailed routing, and a check of the final layout with fill and decap cells) and the deck's `metal1` table were run; the whole deck was not run on the final layout |
+| The 0.2 ns hold margin costs about 6,500 hold buffers (about 9 % of cell area, measured on 1.0) and is not reached at the fast corner (+0.145 ns) | the clock tree's latency spans about 0.16 to 1.03 ns; hold is met at both corners |
 | Gate-level runs are zero-delay and hold none of the RTL's internal assertions, and the gate-level BC-RT test runs one message of 4 words | timing is signed off by the layout's static timing, and the netlist carries no assertions; the simulator runs the netlist about 200 times slower under cocotb, so the 32-message test would take hours |
 | The equivalence check took 10 minutes to find a planted fault in a probe | its budget is 30 minutes |
 
@@ -536,13 +569,13 @@ unless a row says otherwise.
 | The random regression keeps host actions out of the windows where the specification leaves the order free, compares nothing before a mid-traffic reset, supersedes only messages without faults, and has no fail-safe trip or jitter in its mix | those windows and cases are covered by the directed tests only |
 | The formal proof of the buffer manager runs at two subaddresses and up to three words, and the `LOCK` rule is proved for ping-pong descriptors only | the proof needs 18 lemmas on internal registers; single and circular modes are covered by simulation only |
 | `CurrentNotWritten_A` in `ep_rt_buf` holds by construction | the invariant it names is covered by the formal proof and the model's check of every locked read |
-| The tests keep meetings of words on the two buses away from the decoder's delivery time, except in `test_rt_meet` | a decoder delivers the last word on a line about 64 clocks earlier than a word that another word follows, and the specification does not state the delivery time |
+| The tests keep meetings of words on the two buses away from the decoder's delivery time, except in `test_rt_meet` | a decoder delivers the last word on a line about 64 clocks earlier than a word that another word follows; the specification gives both delivery times, but only `test_rt_meet` sweeps meetings across them |
 | For a reply cut by a superseding command or `ENABLE`, the log entry's status, word count and data address are not compared with the model | the model does not predict how much of a cut reply reached the pins |
 | Not tested: counter saturation, a `LOG_RD_INDEX` write racing an append, the exact cycle at which `irq_o` rises, a counter clear in the same cycle as a counted end | no test was written for them |
 | The log's data address is right only if the buffer manager answers a start before the first data word arrives, about 1,280 clocks later | an assertion checks it; the RAM arbiter bounds the buffer manager's wait, but no test loads the RAM to that limit |
 | The buffer manager keeps the state of all 64 descriptors in about 1,000 flops, although subaddresses 0 and 31 are never used | the flops were kept regular |
 | The remote terminal's log writer, RAM window and register block repeat runs of about 20 to 50 lines of the bus controller's (`ep_host_log`, `ep_host_ramport`, `ep_host_regs`), and `tb_gate_rt_reset.sv` repeats about 58 lines of `tb_gate_reset.sv` | those units read the bus controller's package and entry format, so they could not be reused as they are |
-| The layout's GDS has not been checked with the kit's DRC and LVS decks, and the fast-corner hold slack (+0.116 ns) is below the layout's 0.2 ns hold repair margin | only the router's DRC was run; hold is met at both corners |
+| The final GDS has been checked with the Metal1 rules of the kit's DRC deck only, and the fast-corner hold slack (+0.114 ns) is below the layout's 0.2 ns hold repair margin | the whole deck (without the density and extra rules) was run on the layout before the decoder's hold changes, with decap cells, and its only markers were `metal1_pin_Offgrid` on pin shapes inside the RAM macro's own cells; LVS was not run; hold is met at both corners |
 | Gate-level runs are zero-delay, and the gate-level message test runs one 4-word receive and one 4-word transmit | timing is signed off by the layout's static timing; the netlist run took about 8 minutes for those two messages |
 | The equivalence check can end undecided on a real fault: an AND swapped for an OR in the routed netlist gave no answer after 177 s in a probe, where an inverted output was found in 140 s | an undecided check fails `make pnr-rt`, so such a fault cannot pass, but the checker does not name it |
 | The AXI slave's ready outputs depend on the valid inputs in the same cycle, so the fast corner's latest path runs from `s_axi_wvalid_i` to `s_axi_awready_o` | AXI4-Lite allows it and it meets timing, but the port budget of that path is shared with the master |
@@ -560,6 +593,6 @@ unless a row says otherwise.
 | One line and branch point of `rtl/lockstep` (the log's overflow count saturating at 65,535) and 6 of its 56 RTL cover properties are not reached: a self-test that expires after 256 clocks, the saturation, a self-test entry dropped for the last free log place, a refused device fetch behind a system fetch, a fetch answered with an error, and a full store buffer | `doc/lockstep/testplan.rst` (Coverage) lists each with its reason and the stimulus it needs; no legal stimulus fills the buffer |
 | The 0.2 ns hold margin costs 10,477 hold buffers (most of the growth from 55,179 to 73,642 cells) and is not reached at the fast corner (+0.166 ns) | hold is met at both corners |
 | The latest path at both corners runs from `core_data_addr_i` to `core_data_gnt_o[0]` through the region decode in one clock | the store grant is given in the clock the store is presented, as the specification requires; it meets timing but uses both port budgets |
-| The layout's GDS has not been checked with the kit's DRC and LVS decks; the gate-level runs are zero-delay and at the default `Stagger` and `StateWords` | only the router's DRC was run; timing is signed off by the layout's static timing |
+| The layout's GDS has been checked with the Metal1 rules of the kit's DRC deck only, not with the rest of the deck or its LVS deck; the gate-level runs are zero-delay and at the default `Stagger` and `StateWords` | the router's DRC and the deck's `metal1` table were run; timing is signed off by the layout's static timing |
 | `syn/ls_signoff.mk`, `dv/lockstep/coverage.mk` and `tb_gate_ls_reset.sv` repeat the shape of the remote terminal's files | the recipes read each block's own variables |
 | Tests run on seed 1 in CI | a seed sweep was run for the random fault modules only (`LS_RANDOM_SEEDS`, 160 runs) and for the campaign |
