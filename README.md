@@ -379,28 +379,29 @@ The 90 minutes of `make ci` on 2 cores are shared out as follows: the bus
 controller and the remote terminal 30 together (60 processor-minutes), the
 lockstep comparator 30 and the time-triggered Ethernet end system 30.
 
-| Figure | Aim | Measured | Make target |
-| --- | --- | --- | --- |
-| the steps of the bus controller and the remote terminal, on a clean clone with an empty `HOME`, 2 cores (`taskset -c 0,1`), beside other simulation work on the machine, at commit 94cda46 (`CI_STEPS` and `CI_TEST_TARGETS` set to the two blocks' steps and tests on the command line) | 30 minutes and 60 processor-minutes | 39.3 minutes and 74.1 processor-minutes (bus controller 52.1, remote terminal 21.9); 215 passed, 0 failed with 3 listed known failures; every step passed | `make ci` |
-
-The lockstep comparator's steps were measured the same way, and `.ci/run`
-was run whole on a clean clone with an empty `HOME` on 6 cores
-(`taskset -c 2-7`, beside the 2-core run above).
+Three runs were made side by side on one machine of 8 cores, each on a
+clean clone of commit d1964c2 with an empty `HOME` and cores of its own.
 
 | Figure | Aim | Measured | Make target |
 | --- | --- | --- | --- |
-| the steps of the lockstep comparator, clean clone, empty `HOME`, 2 cores (`taskset -c 6,7`), at commit 02c4249 (`CI_STEPS` and `CI_TEST_TARGETS` set to its steps and tests) | 30 minutes | 4.4 minutes and 8.6 processor-minutes (test 3.8, formal 3.1, mutants 1.7); 100 passed, 0 failed | `make ci` |
-| `.ci/run` for every block, clean clone, empty `HOME`, 6 cores, at commit 06ad151 | within CI's two hours | 15.3 minutes and 86.8 processor-minutes (bus controller 53.5, remote terminal 24.0, lockstep comparator 9.2); 324 passed, 0 failed with 3 listed known failures; every step passed | `make ci` |
+| the steps of the bus controller and the remote terminal, 2 cores (`taskset -c 0,1`), `CI_STEPS` and `CI_TEST_TARGETS` set to the two blocks' steps and tests on the command line | 30 minutes and 60 processor-minutes | 19.4 minutes and 37.4 processor-minutes (bus controller 26.7, remote terminal 10.6); 230 passed, 0 failed with 3 listed known failures; every step passed | `make ci` |
+| the steps of the lockstep comparator, 2 cores (`taskset -c 2,3`), `CI_STEPS` and `CI_TEST_TARGETS` set to its steps and tests | 30 minutes | 2.0 minutes and 3.9 processor-minutes (test 1.8, formal 1.4, mutants 0.7); 110 passed, 0 failed | `make ci` |
+| `.ci/run` for every block, 4 cores (`taskset -c 4-7`) | within CI's two hours | 10.5 minutes and 41.9 processor-minutes (bus controller 26.6, remote terminal 11.3, lockstep comparator 3.9); 340 passed, 0 failed with 3 listed known failures; every step passed | `make ci` |
 
-Processor time of each step in that run, in minutes (`build/ci-times.txt`):
+Processor time of each step in the `.ci/run`, in minutes
+(`build/ci-times.txt`):
 
-| Step | Bus controller | Remote terminal |
-| --- | --- | --- |
-| lint | 0.1 | 0.0 |
-| elab | 0.0 | 0.0 |
-| test | 34.5 | 12.4 |
-| formal | 6.7 | 0.4 |
-| mutants | 10.8 | 9.1 |
+| Step | Bus controller | Remote terminal | Lockstep comparator |
+| --- | --- | --- | --- |
+| lint | 0.0 | 0.0 | 0.0 |
+| elab | 0.0 | 0.0 | 0.0 |
+| test | 18.3 | 5.6 | 1.8 |
+| formal | 3.3 | 0.3 | 1.4 |
+| mutants | 5.1 | 5.4 | 0.7 |
+
+An earlier run of the bus controller's and remote terminal's steps on 2
+cores, at commit 94cda46 and on a machine that ran other simulation work
+beside it, took 39.3 minutes and 74.1 processor-minutes.
 
 Every test runs once, on the simulator, because that took less processor
 time than running the tests under Verilator with coverage. One run of each,
@@ -436,7 +437,7 @@ read again.
 | decoder word errors, 10,000 words, ±120 ns uniform jitter | 0 | 0 | `make jitter` |
 | decoder word errors, 10,000 words in each of the 27 further patterns (every crossing at exactly ±120 ns, and the sender 0.1 % fast and slow) | 0 | 0 in 24 patterns; 117 in `random_sign_transitions`, 48 and 65 in its fast and slow forms | `make jitter`, its patterns run one a process with its seeds |
 | largest peak jitter with no word error in any pattern, 2,000 words a pattern, for information | none | about 116 ns, first failure at 118 ns (the three random-sign transition patterns run at 110 to 118 ns, the others at 118 ns, except three not run) | `make jitter-sweep`, its levels run one a process |
-| decoder and top-level tests of the bus controller | all pass | 149 passed, 0 failed, with 3 listed known failures (`random_sign_transitions` and its fast and slow forms) | `make test` |
+| decoder and top-level tests of the bus controller | all pass | 162 passed, 0 failed, with 3 listed known failures (`random_sign_transitions` and its fast and slow forms), in the `.ci/run` of commit d1964c2 | `make ci` (`ci-test-bc`) |
 | line and branch coverage of the bus controller's RTL | 90 % | 98.1 % of 1,317 points after the listed exclusions; 143 of 143 test-plan cover points | `make coverage` |
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
 | mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
@@ -468,7 +469,7 @@ The five latest paths of `make synth` at the slow corner:
 | clocks from a superseding command word leaving the decoder to idle pins on the other bus, 70 cases | at most two | worst 1 clock | `make test-rt-supersede` |
 | RT-RT decision, transmitting RT's status at `Q` and at `Q + 1`, `RTRT_TIMEOUT` 256 to 8191 | exact to one clock | exact in 12 cases | `make test-rt-rtrt` |
 | word errors of RT words with every zero crossing moved by up to ±120 ns | 0 | 0 in 1,188 words | `make test-rt-jitter` |
-| top-level tests of the remote terminal, with the random regression on three seeds | all pass | 66 passed, 0 failed in 17 modules | `make test` |
+| top-level tests of the remote terminal, with the random regression on three seeds | all pass | 68 passed, 0 failed in 17 modules, in the `.ci/run` of commit d1964c2 | `make ci` (`ci-test-rt`) |
 | constrained-random regression against the model, three seeds of 20 rounds | no mismatch | 223 messages, 0 mismatches | `make test-rt-random` |
 | the same, many seeds outside CI | no mismatch | seeds 4000 to 4015 of 30 rounds on the final RTL: 2,194 messages, 13 seeds clean, 3 seeds with 11 mismatches, all three traced to the model (an RT-RT receive ended at `Q` rather than a delivery time later, and a ring pointer cut at a message start), fixed, and those three seeds rerun clean (411 messages); the other 13 were not rerun with the fixed model | `make rt-soak` |
 | illegal-command table, all 4,096 bits against the model | all pass | 8 of 8 shares of 512 bits passed | `make rt-illegal-sweep` |
@@ -508,7 +509,7 @@ unless a row says otherwise.
 | checkpoint duration, first halted clock to the halt release | at most `StateWords + Stagger + n + L + 16` | 80 clocks for 29 stores against 95, 67 for 16 against 82 with responses in the next clock; 90 against 95 and 75 against 82 with every response 8 clocks after its grant | `make test-ls-timing` |
 | rollback duration, core B's difference to the halt release | at most `RESET_HOLD + StateWords + Stagger + n + H + 2L + 32` | 58 clocks against 158 and 88 against 194; 86 against 187 for a fault during a drain of 29 stores | `make test-ls-timing` |
 | one fault, one rollback | exactly one, every `Stagger` | exactly one for every fault kind on either core at `Stagger` 1 to 4 with `RESET_HOLD` 1 | `make test-ls-stagger1` to `test-ls-stagger4` |
-| top-level tests, 17 modules at `Stagger` 2 and `test_ls_stagger` at 1 to 4 | all pass | 109 passed, 0 failed in the `.ci/run` of commit 06ad151 | `make ci` (`ci-test-ls`) |
+| top-level tests, 17 modules at `Stagger` 2 and `test_ls_stagger` at 1 to 4 | all pass | 110 passed, 0 failed in the `.ci/run` of commit d1964c2 | `make ci` (`ci-test-ls`) |
 | random programs with many faults each, against the fault-free run | same memory and state, or the fatal state for a stated reason; every device access as in the fault-free run but for marked repeats | 600 runs, 150 seeds at each `Stagger` from 1 to 4: 8,253 faults injected, 7,031 rollbacks, 224 ends in the fatal state (201 for the rollback limit, 23 for an uncorrectable slot word), 0 failed runs; 16 seeds at `Stagger` 2 in CI | `make lockstep-campaign`, `make test-ls-campaign` |
 | protocol models: ordering, device accesses exactly once, no device load before its verdict or ahead of a store, forwarding | no error, no deadlock | 61,398 and 3,869 states, no error; each of the nine rejected rules gives its counterexample | `make model` |
 | formal properties | proved | 18 properties proved by k-induction (depth 4 to 20) on the replay and comparator (at `Stagger` 1, 2 and 4), the store buffer and data path, and the checkpoint controller; the forwarding rule bounded to 8 clocks; SVA twins pass under random traffic | `make formal-ls` (in `make ci`) |
@@ -527,7 +528,6 @@ unless a row says otherwise.
 
 | Issue | Reason |
 | --- | --- |
-| `make ci` of the bus controller and the remote terminal is over its share: 74.1 processor-minutes against 60, and 39.3 minutes on 2 cores against 30, the better of two runs (at commit 94cda46; the second, at 2f7fc52, took 39.8 minutes and 79.2 processor-minutes, 215 passed, 0 failed) | the time is simulation on the team's simulator, which spends about ten times as long on a clock under cocotb as in a plain run, because the Python interpreter runs in its process; the cost follows the size of the design, not its activity or Python's, so no testbench change lowers it (`doc/testplan.rst`, "Testbench speed"). The tests take 46.9 processor-minutes, of which `test_sched.large_minor_period_with_a_start_near_the_frame_end` takes 7.4 for 16.8 million mostly idle clocks, which cannot be skipped because the frame timer counts its own clocks; the mutant rows take 19.9 and the proofs 7.1. The tests run once, the clock is made in the testbench tops, the assertions are switched once, and no coroutine wakes every clock |
 | The decoder loses words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs: 117 of 10,000 in `random_sign_transitions`, 48 and 65 with the sender 0.1 % fast and slow (all three in `dv/known_failures.txt`), so `make jitter` fails; the jitter sweep's clean level is about 116 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock, and a chain of them needs a decision that waits for several crossings. Of the 117 lost words of `random_sign_transitions`, 95 carry a Manchester flag (with parity or bit-count flags in 42) and 22 are marked not contiguous with right data; none is missing, extra or valid with wrong data, and the offset forms show the same. The Manchester-error rule for a late mid-bit crossing lost 12 more words at the limit (105 before), because at exactly ±120 ns a valid word and a word with no mid-bit crossing give the same sampled crossings |
 | Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
 | The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
