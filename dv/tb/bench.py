@@ -4,7 +4,8 @@ import cocotb
 from cocotb.triggers import First, RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
-from bus import HIGH, IDLE, LOW, PERIOD_PS, LineMonitor, TimeBase, glitch, noise_burst, now_ps, rising_edges
+from bus import (HIGH, IDLE, LOW, PERIOD_PS, LineMonitor, TimeBase, glitch, level_train, noise_burst, now_ps,
+                 rising_edges)
 from regs import REGS
 from rt import RtSet
 
@@ -118,14 +119,8 @@ class Bench:
         """Pulses of the given lengths in clocks, alternating and ending low,
         that leave the pins of `bus` idle in end_cycle unless a word follows."""
         end_ps = self.timebase.ps(end_cycle) + PERIOD_PS // 2 - self.xcvr_delay_ps
-        time = end_ps - sum(lengths) * PERIOD_PS
         level = LOW if len(lengths) % 2 else HIGH
-        timed = []
-        for clocks in lengths:
-            timed.append((time, level))
-            time += clocks * PERIOD_PS
-            level = -level
-        timed.append((end_ps, IDLE))
+        timed = level_train(end_ps - sum(lengths) * PERIOD_PS, lengths, level)
         return cocotb.start_soon(self.rts.junk[bus].play(timed))
 
     def sync_off(self):

@@ -385,3 +385,16 @@ def noise_burst(origin_ps, clocks, rng, shortest=2, longest=40, gaps=True):
 
 def glitch(origin_ps, clocks, level=HIGH):
     return [(origin_ps, level), (origin_ps + clocks * PERIOD_PS, IDLE)]
+
+
+def level_train(origin_ps, widths, level=HIGH):
+    """Levels of the given widths in clocks with no idle between them,
+    alternating from level, and the idle line after the last."""
+    timed = []
+    time = origin_ps
+    for width in widths:
+        timed.append((time, level))
+        time += width * PERIOD_PS
+        level = -level
+    timed.append((time, IDLE))
+    return timed

@@ -4,7 +4,7 @@ from dataclasses import dataclass
 import cocotb
 
 from bus import (COMMAND, DATA, HIGH, IDLE, PERIOD_PS, SYNC_HALF, WORD, LineDriver, LineMonitor, jitter_edges,
-                 noise_burst, segments_to_edges, word_segments)
+                 level_train, noise_burst, segments_to_edges, word_segments)
 from rt_model import Activity, RxWord, command_word
 
 NOMINAL_SYNC = 96
@@ -98,13 +98,7 @@ class Source:
     def pulses(self, bus, start, widths, level=HIGH):
         """Levels of the given widths with no idle between them, alternating
         from level, reaching the pins in cycle start."""
-        begin = self.line_ps(start)
-        timed = []
-        for width in widths:
-            timed.append((begin, level))
-            begin += width * PERIOD_PS
-            level = -level
-        timed.append((begin, IDLE))
+        timed = level_train(self.line_ps(start), widths, level)
         self.tasks.append(cocotb.start_soon(self.drivers[bus].play(timed)))
         return [Activity(bus, start, start + sum(widths))]
 
