@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import First, RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
-from bus import (HIGH, IDLE, LOW, PERIOD_PS, LineMonitor, TimeBase, glitch, level_train, noise_burst, now_ps,
+from bus import (HIGH, LOW, PERIOD_PS, LineMonitor, TimeBase, glitch, level_train, noise_burst, now_ps,
                  rising_edges)
 from regs import REGS
 from rt import RtSet
