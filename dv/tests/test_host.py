@@ -267,7 +267,8 @@ async def commit_racing_a_scheduled_capture_at_every_relative_cycle(dut):
     scenario.add(6, plain(scenario, 12, 1))
     scenario.schedule(0, 5, 1000)
     scenario.schedule(0, 6, 8500)
-    ends = {"old": 1000 + 3 * 1280 - 32 + 400 + 1184, "new": 1000 + 4 * 1280 - 32 + 400 + 1184}
+    # the entry before the capture, descriptor 6, is accepted 64 clocks before its offset
+    accepted = 8500 - 64
     await scenario.load()
     await scenario.program(start_time=bench.now())
     first = bench.now() + 3000
@@ -289,10 +290,9 @@ async def commit_racing_a_scheduled_capture_at_every_relative_cycle(dut):
         used = classify(runs[0], versions) if runs else None
         if frame:
             outcomes[previous] = used
-            checker.expect(used is not None, f"commit {previous:+d} from the end of the run before: the run"
+            checker.expect(used is not None, f"commit {previous:+d} from the acceptance of the entry before: the run"
                                              f" mixed the two rows or did not start: {runs}")
-        end = tick + ends[used or "old"]
-        await bench.wait_until(end + delta - 1)
+        await bench.wait_until(tick + accepted + delta - 1)
         await host.reg_write(REGS.COMMIT_INDEX, 5)
         previous = delta
         frame += 1
@@ -308,7 +308,7 @@ async def commit_racing_a_scheduled_capture_at_every_relative_cycle(dut):
     bench.sync_off()
     await host.reg_write(REGS.CTRL, 0)
     ordered = sorted(outcomes.items())
-    dut._log.info(f"commit from the end of the run before, and the row the next run used: {ordered}")
+    dut._log.info(f"commit from the acceptance of the entry before, and the row the next run used: {ordered}")
     values = [used for _, used in ordered]
     checker.expect(None not in values, "a run mixed the rows or was missing")
     checker.equal(values[0], "new", "a commit well before the capture")
