@@ -770,8 +770,8 @@ are counted and listed but do not fail the target. It writes
 ``build/cov/summary.txt``, with the figures per file and every point not
 reached, and annotated sources in ``build/cov/annotated``.
 
-The last run of ``make coverage``, on seed 1 and 8 jobs on a clean clone,
-gave these figures.
+The last run of ``make coverage``, on seed 1 and 8 jobs, gave these
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -780,21 +780,22 @@ gave these figures.
    * - Measure
      - Result
    * - line and branch points of ``rtl/``, after the listed exclusions
-     - 1,286 of 1,302 (98.8 %)
+     - 1,286 of 1,308 (98.3 %)
    * - cover points of the test plan
      - 143 of 143
    * - cover properties of the RTL units
-     - 79 of 97
+     - 84 of 104
    * - test modules run
-     - 15 of 15, all passed
-   * - wall time on 8 jobs, beside a mutant run on 8 jobs
-     - 26 minutes
+     - 16 of 16, all passed
+   * - wall time on 8 jobs, with the remote terminal's and the lockstep
+       comparator's shares
+     - 6 minutes
 
 Eight of the exclusions are states and transitions of the retry engine,
 the sequencer and the lookahead that no legal stimulus reaches, each with
 its reason in the file. They were found by reading the RTL, not proved.
 
-The 16 points not reached are these.
+The 22 points not reached are these.
 
 .. list-table::
    :header-rows: 1
@@ -805,11 +806,18 @@ The 16 points not reached are these.
    * - ``ep_mnch_dec.sv`` and ``ep_mnch_dec_grid.sv``, the pending word at a
        pinned crossing, the clamps of the mid-sync offset, activity after the
        parity bit that is not a sync, and the held crossing at the middle of
-       a first half with its resolution (12 points, counted before the split)
+       a first half with its resolution, and the deferred start (16 points)
      - the top-level tests drive no words beyond the jitter limit, no words
        with extra bits and no crossings at exactly ±120 ns with moved onsets.
        The held crossing is driven by the decoder's own testbench
        (``test_dec_jitter``), which the coverage run does not include
+   * - ``ep_mnch_enc.sv``, the stop input
+     - the bus controller ties ``stop_i`` to 0
+   * - ``ep_sched.sv``, an offer of the next frame's entry that is dropped
+       while it waits for the retry engine
+     - the entry is offered only within 64 clocks of its start, and the
+       retry engine takes an offer within a few clocks, so ``ENABLE`` would
+       have to be cleared in those clocks. No test sweeps that window
    * - ``ep_health.sv``, ``failures`` held at 0xFFFF
      - 65,535 faults of one RT on one bus take about 150 million clocks
    * - ``ep_sched_timer.sv``, the frame time held at its maximum
