@@ -549,9 +549,9 @@ in each phase and ``enable.refused``, and ``test_ls_host`` logs
 ================================================ ==================================
 Figure                                           Measured
 ================================================ ==================================
-line and branch coverage, ``rtl/lockstep``       99.8 % of 536 points, 21 excluded
+line and branch coverage, ``rtl/lockstep``       99.8 % of 537 points, 21 excluded
 line and branch coverage, ``rtl/common``         96.7 % of 30 points
-test cover points                                106 of 106 reached
+test cover points                                107 of 107 reached
 cover properties, ``rtl/lockstep``               50 of 56 reached
 cover properties, ``rtl/common``                 0 of 2 reached
 ================================================ ==================================

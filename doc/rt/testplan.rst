@@ -593,9 +593,9 @@ with other runs.
    * - Measure
      - Result
    * - line and branch points of ``rtl/rt/``, after the listed exclusions
-     - 600 of 606 (99.0 %), against a goal of 90 %
+     - 602 of 608 (99.0 %), against a goal of 90 %
    * - line and branch points of ``rtl/common/``, after the listed exclusions
-     - 326 of 349 (93.4 %)
+     - 327 of 349 (93.7 %)
    * - cover points of the test plan
      - 155 of 155, with all 12 outcomes, all 128 mode code forms and all
        6 superseding phases
