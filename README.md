@@ -388,7 +388,12 @@ clean clone of commit d1964c2 with an empty `HOME` and cores of its own.
 | the steps of the lockstep comparator, 2 cores (`taskset -c 2,3`), `CI_STEPS` and `CI_TEST_TARGETS` set to its steps and tests | 30 minutes | 2.0 minutes and 3.9 processor-minutes (test 1.8, formal 1.4, mutants 0.7); 110 passed, 0 failed | `make ci` |
 | `.ci/run` for every block, 4 cores (`taskset -c 4-7`) | within CI's two hours | 10.5 minutes and 41.9 processor-minutes (bus controller 26.6, remote terminal 11.3, lockstep comparator 3.9); 340 passed, 0 failed with 3 listed known failures; every step passed | `make ci` |
 
-Processor time of each step in the `.ci/run`, in minutes
+After the last test changes, `.ci/run` on a clean clone of commit 44554d3
+with an empty `HOME` and all 8 cores took 5.6 minutes and 42.0
+processor-minutes: 340 passed, 0 failed with 3 listed known failures, and
+every step passed.
+
+Processor time of each step in the `.ci/run` of d1964c2, in minutes
 (`build/ci-times.txt`):
 
 | Step | Bus controller | Remote terminal | Lockstep comparator |
