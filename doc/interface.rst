@@ -458,19 +458,20 @@ lateness. An entry whose offset is below the previous entry's is logged as
 ``OUT_OF_ORDER`` and started as soon as allowed, and its start is not
 checked for lateness.
 
-The retry engine accepts a scheduled entry no earlier than 64 clocks before
-its start, so an aperiodic head that fits ahead of it can run first. The
-start of an entry of the next frame is counted from ``MINOR_PERIOD`` in the
-current frame. Before the first tick only an entry whose offset is below 64
-is accepted, and an out-of-order entry is accepted as soon as the engine is
-free. An entry that has not been accepted does not hold the retry engine and
-is not counted by ``STATUS.MESSAGE``. The message's first bus and its
+The retry engine accepts an entry of the current frame no earlier than 64
+clocks before its start, so an aperiodic head that fits ahead of it can run
+first. An entry of the next frame is accepted as soon as the engine is free,
+because the tick that begins its frame can come at any time. Until such an
+entry starts, an aperiodic head that fits before it takes its place: the
+entry is withdrawn with no end and is accepted again once the engine is
+free. Before
+the first tick only an entry whose offset is below 64 is accepted, and an
+out-of-order entry is accepted as soon as the engine is free. An entry that
+has not been accepted does not hold the retry engine and is not counted by
+``STATUS.MESSAGE``. The message's first bus and its
 ping-pong transmit swap are decided two clocks after acceptance, from the
 demoted bitmap and ``swap_toggle`` in that cycle, so a swap toggle or
-``HEALTH_RESTORE`` written later applies from the next instance. When a tick
-comes earlier than ``MINOR_PERIOD`` after the previous one, an entry of the
-new frame whose offset is below 64 is accepted only at the tick and starts
-no earlier than ``T0 + 7``, logged as ``LATE_START`` when that is late.
+``HEALTH_RESTORE`` written later applies from the next instance.
 
 At a tick, every entry of the previous frame that has not started (including
 one accepted and waiting) is withdrawn and ends once as ``SKIPPED``. When any

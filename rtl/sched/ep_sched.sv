@@ -52,6 +52,9 @@ module ep_sched
   logic slot_valid;
   sched_entry_t slot;
   logic slot_take;
+  logic slot_pop;
+  logic slot_held_q;
+  logic slot_held_d;
   walk_state_e walk_state;
   epoch_t walk_epoch;
   logic [MinorIndexW-1:0] walk_minor;
@@ -148,6 +151,7 @@ module ep_sched
   logic idle;
   logic sched_skip;
   logic sched_due;
+  logic sched_yield;
   offset_t slot_start;
   logic sched_run;
   entry_class_e offer_class;
@@ -189,7 +193,7 @@ module ep_sched
       .policies_i    (policies_i),
       .slot_valid_o  (slot_valid),
       .slot_o        (slot),
-      .slot_take_i   (slot_take),
+      .slot_take_i   (slot_pop),
       .walk_state_o  (walk_state),
       .walk_epoch_o  (walk_epoch),
       .walk_minor_o  (walk_minor),
@@ -260,17 +264,19 @@ module ep_sched
     end
   end
 
-  // hold a scheduled entry in the slot until AcceptLead clocks before its
-  // start to keep the retry engine free for an aperiodic head that fits first,
-  // taking the next frame to begin at MINOR_PERIOD
-  // before the first tick, whose time is not known, only an entry with an
-  // offset below the lead is offered
+  // an entry of the current frame waits in the slot until AcceptLead clocks
+  // before its start, so an aperiodic head that fits first finds the retry
+  // engine free
+  // an entry of the next frame is offered at once, because the tick that
+  // begins its frame may come at any time, and is withdrawn back to the slot
+  // when a head fits before it
+  // before the first tick only an entry with an offset below the lead is
+  // offered
   always_comb begin
     if (slot_class == ENTRY_CURRENT) begin
       sched_due = ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >= {1'b0, slot_start});
     end else if (running) begin
-      sched_due = ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >=
-                   {1'b0, minor_period} + {1'b0, slot_start});
+      sched_due = 1'b1;
     end else begin
       sched_due = (slot_start < OffsetW'(AcceptLead));
     end
@@ -284,6 +290,26 @@ module ep_sched
       !late_valid_q && !order_valid_q;
   assign slot_take = idle && (sched_skip || (sched_run && !head_go));
   assign head_take = idle && !sched_skip && head_go;
+
+  // an offered entry stays in the slot until it starts or ends, so one that
+  // yields to an aperiodic head is offered again from there
+  assign sched_yield = running && !tick && head_go;
+
+  always_comb begin
+    slot_held_d = slot_held_q;
+    slot_pop = slot_take && sched_skip;
+    if (slot_held_q) begin
+      if (slot_valid && (slot_class == ENTRY_DROP)) begin
+        slot_held_d = 1'b0;
+      end else if (flight_q && (started_i || ended_unstarted || withdrawn_i)) begin
+        slot_held_d = 1'b0;
+        slot_pop = started_i || ended_unstarted || !requeue_wait_q;
+      end
+    end
+    if (slot_take && !sched_skip) begin
+      slot_held_d = 1'b1;
+    end
+  end
 
   always_comb begin
     offer_valid_d = offer_valid_q && !offer_ready_i;
@@ -392,6 +418,9 @@ module ep_sched
           requeue_d  = 1'b1;
         end else if (flight_class == ENTRY_STALE) begin
           withdraw_d = 1'b1;
+        end else if (slot_held_q && sched_yield) begin
+          withdraw_d = 1'b1;
+          requeue_d  = 1'b1;
         end
         if (withdraw_d) begin
           withdraw_wait_d = 1'b1;
@@ -500,6 +529,7 @@ module ep_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slot_held_q <= 1'b0;
       offer_valid_q <= 1'b0;
       offer_q <= '0;
       offer_aperiodic_q <= 1'b0;
@@ -530,6 +560,7 @@ module ep_sched
       event_valid_q <= 1'b0;
       event_q <= '0;
     end else begin
+      slot_held_q <= slot_held_d;
       offer_valid_q <= offer_valid_d;
       offer_q <= offer_d;
       offer_aperiodic_q <= offer_aperiodic_d;
@@ -588,16 +619,23 @@ module ep_sched
   `EP_ASSERT(StartedOnlyInFlight_A, started_i |-> flight_q)
   `EP_ASSERT(StartOrWithdrawn_A, !(started_i && withdrawn_i))
 
-  // every captured entry leaves the slot through an offer or, unbegun, a drop
+  // an offered entry keeps the slot until it starts or ends
+  `EP_ASSERT(HeldSlotOffered_A, slot_held_q |-> slot_valid && (offer_valid_q || flight_q))
+  `EP_ASSERT(HeldSlotIsFlight_A,
+             slot_held_q && flight_q |-> !flight_aperiodic_q && (flight_index_q == slot.index)
+             && (flight_epoch_q == slot.epoch))
+  `EP_ASSERT(NoTakeWhileHeld_A, slot_held_q |-> !slot_take)
+
+  // every captured entry leaves the slot once it has started or ended, or, unbegun, by a drop
   `EP_ASSERT(SlotNotLost_A,
-             slot_valid && !slot_take && (slot_class != ENTRY_DROP) |=> slot_valid && $stable(slot))
+             slot_valid && !slot_pop && (slot_class != ENTRY_DROP) |=> slot_valid && $stable(slot))
   `EP_ASSERT(
       SkipOnlyStale_A,
       offer_valid_o && !offer_o.aperiodic && (offer_o.kind != OFFER_RUN) |-> (offer_class == ENTRY_STALE))
   `EP_ASSERT(ScheduledNeverAsap_A, offer_valid_o && !offer_o.aperiodic |-> !offer_o.target.asap)
   `EP_ASSERT(ScheduledOfferLead_A,
-             offer_valid_o && !$past(offer_valid_o)
-             && !offer_o.aperiodic && (offer_o.kind == OFFER_RUN) && running && !$past(tick)
+             offer_valid_o && !$past(offer_valid_o) && !offer_o.aperiodic
+             && (offer_o.kind == OFFER_RUN) && (offer_class == ENTRY_CURRENT) && !$past(tick)
              |-> ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >= offer_start))
   `EP_ASSERT(
       FrameZeroOfferLead_A,
@@ -621,6 +659,7 @@ module ep_sched
   `EP_COVER(ScheduledAhead_C, accept && !offer_aperiodic_q && (offer_class == ENTRY_AHEAD))
   `EP_COVER(WithdrawMeetsStart_C, withdraw_o && started_i)
   `EP_COVER(RequeueWithdraw_C, withdraw_requeue_o && flight_aperiodic_q)
+  `EP_COVER(YieldToHead_C, withdraw_requeue_o && !flight_aperiodic_q && (flight_class != ENTRY_DROP))
   `EP_COVER(SkipWithdraw_C, withdraw_o && !withdraw_requeue_o && !flight_aperiodic_q)
   `EP_COVER(LateStart_C, late_valid_d && !late_valid_q)
   `EP_COVER(Overrun_C, tick && running && overrun)
