@@ -56,6 +56,13 @@ module ep_mnch_dec
   localparam int unsigned EndLoad = SyncToEndClks + DecEndDelay - DecInputLatency - ConfirmClks;
   localparam int unsigned EndW = $clog2(EndLoad + 1);
 
+  // no legal response outlasts a status word and 32 data words, so a line
+  // still active this long after the mid-sync crossing of the sync that
+  // began a response is ignored until it goes idle
+  localparam int unsigned ResponseEndClks = (MaxDataWords + 1) * WordClks + HalfBitClks;
+  localparam int unsigned ResponseLoad = ResponseEndClks - DecConfirmDelay - 1;
+  localparam int unsigned ResponseW = $clog2(ResponseLoad + 1);
+
   typedef enum logic [2:0] {
     ST_LISTEN,
     ST_FIRST,
@@ -161,6 +168,9 @@ module ep_mnch_dec
   logic [LevelW-1:0] level_clks_d;
   logic [DecideW-1:0] decide_q;
   logic [DecideW-1:0] decide_d;
+  logic [ResponseW-1:0] response_left_q;
+  logic mute_q;
+  logic mute_d;
 
   // half-bit grid
   logic [SlotW-1:0] slot;
@@ -215,6 +225,7 @@ module ep_mnch_dec
   logic listen;
   logic decision_over;
   logic overtime;
+  logic expire;
 
   // an activity starts at the first bus level after an idle line, after
   // reset or after blanking
@@ -260,6 +271,7 @@ module ep_mnch_dec
     pending_d = pending_q;
     receiving_d = receiving_q;
     quiet_d = quiet_q;
+    mute_d = mute_q && (line != LINE_IDLE);
     second_d = (second_q == '1) ? second_q : second_q + SecondW'(1);
     decide_d = (decide_q <= DecideW'(1)) ? decide_q : decide_q - DecideW'(1);
     grid_follow = 1'b0;
@@ -387,11 +399,35 @@ module ep_mnch_dec
       second_d = SecondW'(1) + SecondW'(line_lag);
     end
 
+    // a response past its longest legal length ends at once: a word in
+    // progress is delivered cut short and the line is ignored until idle
+    if (expire) begin
+      deliver = pending_q || (state_q inside {ST_DATA, ST_TAIL});
+      short_word = (state_q == ST_DATA);
+      overrun = pending_q || (state_q == ST_TAIL);
+      mute_d = (line != LINE_IDLE);
+    end
+    if (expire || mute_q) begin
+      state_d = ST_LISTEN;
+      pending_d = 1'b0;
+      receiving_d = 1'b0;
+      quiet_d = (line == LINE_IDLE);
+      decide_d = '0;
+      sync_pinned = 1'b0;
+      sync_found = 1'b0;
+      confirm = 1'b0;
+      sample = 1'b0;
+    end
+    if (mute_q) begin
+      deliver = 1'b0;
+    end
+
     if (blanked) begin
       state_d = ST_LISTEN;
       pending_d = 1'b0;
       receiving_d = 1'b0;
       quiet_d = 1'b1;
+      mute_d = 1'b0;
       decide_d = '0;
       sync_pinned = 1'b0;
       sync_found = 1'b0;
@@ -403,6 +439,20 @@ module ep_mnch_dec
 
   assign mid_sync = sync_pinned || sync_found;
   assign overtime = !receiving_q && !quiet_q && (decide_q == DecideW'(1));
+  assign expire = receiving_q && (response_left_q == ResponseW'(1));
+
+  // length of the response being received
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_left_q <= '0;
+    end else if (confirm && !receiving_q) begin
+      response_left_q <= ResponseW'(ResponseLoad);
+    end else if (!receiving_q) begin
+      response_left_q <= '0;
+    end else if (response_left_q != '0) begin
+      response_left_q <= response_left_q - ResponseW'(1);
+    end
+  end
 
   // half-bit grid, held crossing and majority
   ep_mnch_dec_grid #(
@@ -453,6 +503,7 @@ module ep_mnch_dec
       pending_q <= 1'b0;
       receiving_q <= 1'b0;
       quiet_q <= 1'b1;
+      mute_q <= 1'b0;
       signal_q <= 1'b0;
       second_q <= '0;
       level_clks_q <= '0;
@@ -462,6 +513,7 @@ module ep_mnch_dec
       pending_q <= pending_d;
       receiving_q <= receiving_d;
       quiet_q <= quiet_d;
+      mute_q <= mute_d;
       signal_q <= signal;
       second_q <= second_d;
       level_clks_q <= level_clks_d;
@@ -524,7 +576,7 @@ module ep_mnch_dec
       if (deliver) begin
         word_q <= word_d;
       end
-      if (blanked) begin
+      if (blanked || expire) begin
         end_count_q <= '0;
       end else if (confirm) begin
         end_count_q <= EndW'(EndLoad);
@@ -588,7 +640,7 @@ module ep_mnch_dec
       level_ended_q <= overtime && (line_change || (level_clks_q > LevelMaxClks));
       if (sync_valid_o) begin
         end_owed_q <= 1'b1;
-      end else if (end_o || blanked) begin
+      end else if (end_o || blanked || expire) begin
         end_owed_q <= 1'b0;
       end
       if (sync_valid_o) begin
@@ -619,13 +671,16 @@ module ep_mnch_dec
 
   // the hold ends on an idle line, with the end pulse of a word cut short,
   // or after the decision time at the end of the level then on the line
-  `EP_ASSERT(HoldEndsOnLevelEnd_A, $fell(hold_o) && !blanked |-> quiet_q || end_o || level_ended_q,
-             clk_i, checked)
+  `EP_ASSERT(HoldEndsOnLevelEnd_A,
+             $fell(hold_o) && !blanked |-> quiet_q || end_o || level_ended_q || mute_q, clk_i,
+             checked)
   `EP_ASSERT(HoldUntilWordEnd_A, end_owed_q && !blanked |-> hold_o || end_o, clk_i, checked)
   `EP_ASSERT(ReceivingFromSync_A, receiving_o && !$past(receiving_o) |-> sync_valid_o, clk_i,
              checked)
-  `EP_ASSERT(ReceivingToIdle_A, receiving_q && !receiving_d |-> line == LINE_IDLE || blanked,
-             clk_i, checked)
+  `EP_ASSERT(ReceivingToIdle_A,
+             receiving_q && !receiving_d |-> line == LINE_IDLE || blanked || expire, clk_i, checked)
+  `EP_ASSERT(MuteUntilIdle_A, mute_q |-> !hold_o && !receiving_o && !sync_valid_o, clk_i, checked)
+  `EP_ASSERT(ResponseBounded_A, receiving_q |-> response_left_q != '0, clk_i, checked)
   `EP_ASSERT(QuietWhenBlanked_A,
              blanked |-> !(sync_valid_o || word_valid_o || hold_o || receiving_o || end_o), clk_i,
              checked)
@@ -653,6 +708,9 @@ module ep_mnch_dec
   `EP_COVER(FoundInResponse_C, sync_found && receiving_q, clk_i, checked)
   `EP_COVER(OvertimeLevelEnds_C, overtime && decision_over && signal, clk_i, checked)
   `EP_COVER(OvertimeSync_C, overtime && sync_found, clk_i, checked)
+  `EP_COVER(ResponseTooLong_C, expire, clk_i, checked)
+  `EP_COVER(ResponseTooLongInWord_C, expire && (state_q == ST_DATA), clk_i, checked)
+  `EP_COVER(MuteEndsOnIdle_C, mute_q && !mute_d && !blanked, clk_i, checked)
   `EP_COVER(CutWordHeld_C, hold_o && quiet_q && !onset && (end_count_q != '0), clk_i, checked)
   `EP_COVER(OnsetOnActiveLine_C, line_onset && signal, clk_i, checked)
   `EP_COVER(EarlyOnset_C, early_onset, clk_i, checked)
