@@ -584,9 +584,10 @@ so every entry the host sees is complete. The host consumes entries by
 writing ``LOG_RD_INDEX``. An event is recorded within 256 clocks of its
 cause unless earlier events are still being written. Every end passes
 through the retry engine, which holds one message at a time. The end of an
-entry withdrawn at a tick, and the immediate end of an aperiodic head
-(``NEVER_FITS``, ``FIT_TIMEOUT``, a flush), waits until the retry engine is
-free with no scheduled entry within 64 clocks of its start. Under a late schedule that can be after
+entry withdrawn at a tick waits until the retry engine is free. The
+immediate end of an aperiodic head (``NEVER_FITS``, ``FIT_TIMEOUT``) or of a
+flushed entry also waits, while frames run, until ``E + 64 <= L`` holds with
+the terms of "Aperiodic messages". Under a late schedule that can be after
 several messages, and a ``NEVER_FITS`` head keeps its queue place until
 then.
 

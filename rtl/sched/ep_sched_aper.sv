@@ -277,7 +277,7 @@ module ep_sched_aper
       fits_q <= 1'b0;
     end else begin
       earliest_q <= FitSumW'(now_i) + FitSumW'(lead);
-      need_q <= (head_kind_o == OFFER_RUN) ? span_q : '0;
+      need_q <= (head_kind_o == OFFER_RUN) ? span_q : SpanW'(EndRoom);
       limit_q <= limit_i;
       check_valid_q <= head_active && running_i && limit_known_i && !tick_i;
       fits_q <= check_valid_q && !tick_i && (earliest_q + FitSumW'(need_q) <= FitSumW'(limit_q));

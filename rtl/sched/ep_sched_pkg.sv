@@ -10,6 +10,9 @@ package ep_sched_pkg;
   localparam int unsigned ListPtrW = 12;
   localparam int unsigned ListWordW = 32;
   localparam int unsigned FitLeadMin = 8;
+  // an end record without bus activity passes the retry engine only this far
+  // ahead of the next fixed start, so the entry it may displace is accepted again in time
+  localparam int unsigned EndRoom = 64;
   localparam int unsigned SpanW = DurationW;
 
   // aperiodic queue storage: the queued entries and, ahead of them, the
