@@ -479,9 +479,9 @@ demoted bitmap and ``swap_toggle`` in that cycle, so a swap toggle or
 
 At a tick, every entry of the previous frame that has not started (including
 one accepted and waiting) is withdrawn and ends once as ``SKIPPED``. When any
-entry was withdrawn, or a message of the previous frame is still in progress,
-the tick also logs ``FRAME_OVERRUN`` with the index of the frame that
-overran. For this a message is in progress up to the cycle 25 clocks after
+entry was withdrawn, or a message, scheduled or aperiodic and begun in that
+frame or earlier, is still in progress, the tick also logs ``FRAME_OVERRUN``
+with the index of the frame that overran. For this a message is in progress up to the cycle 25 clocks after
 its last response's line goes idle, or up to ``D + 87`` when nothing
 answered, so a ``sync_i`` pulse in that cycle still logs the overrun. A
 message in progress is never cut. Entries of the new frame whose
@@ -528,8 +528,9 @@ starts, and is withdrawn back to the head of the queue, with no end, if it
 no longer fits. While frames run, a head whose ``duration + GAP`` exceeds
 ``MINOR_PERIOD`` ends at once as ``NEVER_FITS``. A head that has not fitted
 for ``MINOR_COUNT`` ticks ends as ``FIT_TIMEOUT``, so the entries behind it
-can run. The ticks are counted from the head's capture, and only those at
-which frames already run and ``APER_ENABLE`` is set count, so the tick that
+can run. The ticks are counted from the head's capture, or from its last
+acceptance when a hold has returned it to the queue, and only those at which
+frames already run and ``APER_ENABLE`` is set count, so the tick that
 begins frame 0 does not. A head that ends as ``NEVER_FITS`` or
 ``FIT_TIMEOUT`` has ended even while its end record waits for the retry
 engine. A later flush or a change of ``CTRL`` does not change its outcome,
@@ -751,6 +752,11 @@ tick and acceptance of the next frame's entry  an entry accepted before its tick
 ``FLUSH`` and a hold that returns the head     a flush before the head is back in the queue
                                                spares it, and the flushed ends follow its end
 host write to the row of a captured message    the captured message is not affected
+``CTRL`` write and the capture of a head       a head that reaches the head of the queue
+                                               less than its capture and duration time (8
+                                               clocks, longer while the RAM is busy) before
+                                               the write takes effect may be judged under
+                                               either setting
 ============================================== ==================================================
 
 Reset
