@@ -145,6 +145,21 @@ Retry and bus choice
        ``GAP`` after that word's End
      - ``test_corners.start_held_by_a_status_behind_short_pulses``
      - ``event_cg.code.late_response``
+   * - a command sync and one data bit on bus B, then the line held high or
+       low for 80,000 to 120,000 clocks or to the end of the test, and a
+       message forced on bus A pushed 1,500 clocks after the sync begins.
+       The start on bus A comes at ``S + 42,272`` of that sync, when the
+       decoder ends the response, and a message queued behind it starts
+       ``GAP`` after its status
+     - ``test_corners.start_after_a_response_cut_at_its_length_limit``,
+       ``test_corners.starts_beside_a_transmitter_that_fails_on``
+     - ``event_cg.code.late_response``, ``c_aperiodic_frames_stopped``
+   * - the same held line on bus B with a message that prefers bus B and
+       retries once on the alternate bus. The first attempt starts on bus B
+       at ``S + 42,272`` and goes unanswered, and the retry on bus A starts
+       within one clock of ``D + GAP`` and completes
+     - ``test_retry.retry_on_bus_a_after_a_response_cut_on_bus_b``
+     - ``bus_cg.retry_switch``, ``bus_cg.retry_cause``
    * - a status or last data word cut 0 to 16 bits after its sync, retried
        or with a message queued behind, at ``GAP`` of 200, 600 and 1000. The
        next start is at ``S + 1184 + GAP`` and never less than ``GAP`` after

@@ -4,8 +4,8 @@ import cocotb
 from cocotb.triggers import First, RisingEdge, Timer
 
 from axi import AxiLite, Backpressure, Host
-from bus import (HIGH, LOW, PERIOD_PS, LineMonitor, TimeBase, glitch, level_train, noise_burst, now_ps,
-                 rising_edges)
+from bus import (HALF_BIT, HIGH, LOW, PERIOD_PS, SYNC_HALF, LineMonitor, TimeBase, glitch, level_train, noise_burst,
+                 now_ps, rising_edges, segments_to_edges)
 from regs import REGS
 from rt import RtSet
 
@@ -121,6 +121,24 @@ class Bench:
         end_ps = self.timebase.ps(end_cycle) + PERIOD_PS // 2 - self.xcvr_delay_ps
         level = LOW if len(lengths) % 2 else HIGH
         timed = level_train(end_ps - sum(lengths) * PERIOD_PS, lengths, level)
+        return cocotb.start_soon(self.rts.junk[bus].play(timed))
+
+    def stuck_after_sync(self, bus, onset_cycle, level, clocks=None):
+        """A command sync and one data bit reaching the pins of `bus` from
+        onset_cycle, then the line held at `level` for `clocks`, or until the
+        test puts the junk driver idle when clocks is None. The bit ends in a
+        crossing into that level.
+
+        The junk driver carries it, so the pins' check of invariant 1 does
+        not count the held level as a response arriving. That check cannot
+        end a response at the decoder's length limit, and the tests bound
+        the starts themselves."""
+        start_ps = self.timebase.ps(onset_cycle) + PERIOD_PS // 2 - self.xcvr_delay_ps
+        segments = [(HIGH, SYNC_HALF), (LOW, SYNC_HALF), (level, HALF_BIT), (-level, HALF_BIT), (level, clocks or 1)]
+        edges = segments_to_edges(segments)
+        if clocks is None:
+            edges.pop()
+        timed = [(start_ps + offset * PERIOD_PS, value) for offset, value in edges]
         return cocotb.start_soon(self.rts.junk[bus].play(timed))
 
     def sync_off(self):

@@ -4,12 +4,16 @@ from collections import Counter
 import cocotb
 from cocotb.handle import Force, Release
 
-from bus import PERIOD_PS, SYNC_HALF
-from frames import check_run, finish, inject_status, open_scenario, plain
-from model import NO_RESPONSE, TX_FAULT, Descriptor, Policy, Settings, decode_result
+from bench import start_log_reader
+from bus import HIGH, IDLE, LOW, PERIOD_PS, SYNC_HALF, WORD
+from frames import (check_run, end_count, finish, inject_status, next_scenario, open_scenario, plain, settle,
+                    verify)
+from model import INPUT_LATENCY, NO_RESPONSE, TX_FAULT, Descriptor, Policy, Settings, decode_result
 from model_corners import CornerScenario
+from model_host import HostModel
 from regs import REGS
-from rt import STATUS_MESSAGE_ERROR, STATUS_SERVICE_REQUEST, Behaviour, Reply, mode_command
+from rt import (MODE_TRANSMIT_STATUS, STATUS_MESSAGE_ERROR, STATUS_SERVICE_REQUEST, Behaviour, Reply,
+                mode_command)
 from transfers import FRAME, Replies, make_descriptor, run, setup
 
 MUTE = Reply(kind="mute")
@@ -506,3 +510,161 @@ async def start_held_by_a_status_behind_short_pulses(dut):
     await finish(scenario)
     await check_run(scenario, unasked=unasked)
     scenario.checker.check()
+
+
+# a response that outlasts the longest legal one
+
+# the decoder ends a response this many clocks after its first S, and a
+# start that the response held comes in that very cycle at the pins
+RESPONSE_LIMIT = 42_272
+# a status and 32 data words, from the first edge
+LONGEST_RESPONSE = 33 * WORD
+DECISION_TIME = 193
+PUSH_AFTER_ONSET = 1500
+LEVEL_NAMES = {HIGH: "high", LOW: "low"}
+
+
+class CutResponseModel(HostModel):
+    """The frame model with responses that the decoder ends at its length
+    limit. Such a response holds a start from its onset until the decoder
+    ends it, the start comes in that cycle, and the cut word has no End, so
+    it sets no gap."""
+
+    def __init__(self, *args, cut=(), **options):
+        super().__init__(*args, **options)
+        self.cut = list(cut)
+
+    def next_start(self, earliest, hold=None):
+        start, slack = super().next_start(earliest, hold)
+        for onset, end in self.cut:
+            if onset <= start - INPUT_LATENCY and end > start:
+                start, slack = end, 0
+        return start, slack
+
+
+def transmit_status(rt, bus=0, forced=True, policy=0):
+    return Descriptor(mode_command(rt, 1, MODE_TRANSMIT_STATUS), preferred_bus=bus, forced_bus=forced,
+                      policy=policy)
+
+
+async def wait_for_ends(scenario, indices, deadline):
+    """Poll the result rows until each descriptor has ended once, or until
+    chip time `deadline`; returns the descriptors that did not end."""
+    bench = scenario.bench
+    waiting = set(indices)
+    while waiting and bench.now() < deadline:
+        await bench.sleep(2000)
+        for index in sorted(waiting):
+            if end_count(await scenario.host.read_result(index)) != end_count(scenario.first_rows[index]):
+                waiting.discard(index)
+    return waiting
+
+
+async def held_line_rounds(dut, name, cases):
+    """A scenario for each case, on one bench that is reset between them."""
+    bench, scenario = await open_scenario(dut, name)
+    for number, case in enumerate(cases):
+        if number:
+            scenario = await next_scenario(bench, f"{name}_{number}")
+        yield bench, scenario, case
+
+
+async def run_beside_a_stuck_bus_b(bench, scenario, level, clocks, indices):
+    """Bus B's line carries a command sync and one data bit, then stays at
+    `level` for `clocks`, or to the end of the run when clocks is None.
+    `indices` are pushed 1,500 clocks after the sync begins, with frames
+    stopped. The run is checked against the model and against the bounds of
+    the first start after the sync; returns that start minus S."""
+    host = scenario.host
+    checker = scenario.checker
+    await scenario.load()
+    await scenario.program()
+    scenario.reader = start_log_reader(bench, scenario.log)
+    await host.reg_write(REGS.CTRL, REGS.CTRL_APER_ENABLE)
+    served = bench.axi.last_write_time
+    onset = bench.now() + 200
+    mid = onset + SYNC_HALF
+    bench.stuck_after_sync(1, onset, level, clocks)
+    try:
+        await bench.wait_until(onset + PUSH_AFTER_ONSET)
+        pushes = []
+        for index in indices:
+            await host.reg_write(REGS.APER_PUSH, index)
+            pushes.append((bench.axi.last_write_time, index))
+        missing = await wait_for_ends(scenario, indices, onset + 200_000)
+        checker.expect(not missing, f"descriptors {sorted(missing)} did not end")
+        if clocks is None:
+            await bench.sleep(4000)
+        else:
+            await settle(bench)
+        await scenario.collect()
+
+        # the model, with the cut response and its one late response entry
+        end_counts = {index: end_count(row) for index, row in scenario.first_rows.items()}
+        model = CutResponseModel(scenario.settings, scenario.descriptors, scenario.behaviours, end_counts,
+                                 cut=[(onset, mid + RESPONSE_LIMIT)])
+        model.anchor(start for _, start, _ in bench.starts())
+        for time, index in pushes:
+            model.push(time, index)
+        model.log(REGS.EV_LATE_RESPONSE, 0, 1, 0, 1 << 16, mid + RESPONSE_LIMIT, check_index=False,
+                  check_attempt=False, detail_mask=1 << 16, early=RESPONSE_LIMIT)
+        model.run_unscheduled(served)
+        await verify(scenario, model, late=False)
+
+        # the first start after the sync
+        starts = [start for _, start, _ in bench.starts() if start > onset]
+        if not checker.expect(starts, "no start after the sync on bus B"):
+            return None
+        figure = starts[0] - mid
+        checker.equal(figure, RESPONSE_LIMIT, "first start minus S")
+        checker.expect(starts[0] - onset <= LONGEST_RESPONSE + DECISION_TIME,
+                       f"first start {starts[0] - onset} clocks after the sync's first edge, later than the"
+                       f" longest legal response and a decision time, {LONGEST_RESPONSE + DECISION_TIME}")
+        return figure
+    finally:
+        if clocks is None:
+            bench.rts.junk[1].put(IDLE)
+
+
+@cocotb.test()
+async def start_after_a_response_cut_at_its_length_limit(dut):
+    """A command sync and one data bit on bus B, then the line held high or low for 80,000 to 120,000 clocks,
+    and a transmit-status mode code forced on bus A pushed 1,500 clocks after the sync begins, frames stopped.
+    The decoder ends the response 42,272 clocks after S, and the start on bus A comes in that cycle, before the
+    longest legal response and a decision time have passed from the sync's first edge. The message completes."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    name = "start_after_a_response_cut_at_its_length_limit"
+    cases = [(HIGH, 80_000), (LOW, 80_000), (HIGH, 120_000), (LOW, 120_000),
+             (rng.choice((HIGH, LOW)), rng.randrange(80_001, 120_000))]
+    errors = []
+    figures = []
+    async for bench, scenario, (level, clocks) in held_line_rounds(dut, name, cases):
+        scenario.behave(5, Behaviour(GOOD))
+        scenario.add(0, transmit_status(5))
+        figure = await run_beside_a_stuck_bus_b(bench, scenario, level, clocks, [0])
+        what = f"bus B {LEVEL_NAMES[level]} for {clocks}"
+        dut._log.info(f"{what}: start on bus A at S + {figure}")
+        figures.append(figure)
+        errors += [f"{what}: {error}" for error in scenario.checker.errors]
+    dut._log.info(f"start on bus A minus S of the sync on bus B: {figures}")
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test()
+async def starts_beside_a_transmitter_that_fails_on(dut):
+    """The sync and data bit of start_after_a_response_cut_at_its_length_limit on bus B, then the line held high
+    or low to the end of the test, as a transmitter that fails on. The first start on bus A comes as there, and
+    a second message queued behind it starts GAP after the first one's status, because the decoder ignores the
+    held line."""
+    name = "starts_beside_a_transmitter_that_fails_on"
+    errors = []
+    async for bench, scenario, level in held_line_rounds(dut, name, (HIGH, LOW)):
+        scenario.behave(5, Behaviour(GOOD))
+        scenario.behave(6, Behaviour(Reply(response_time=300)))
+        scenario.add(0, transmit_status(5))
+        scenario.add(1, transmit_status(6))
+        figure = await run_beside_a_stuck_bus_b(bench, scenario, level, None, [0, 1])
+        what = f"bus B held {LEVEL_NAMES[level]}"
+        dut._log.info(f"{what}: first start on bus A at S + {figure}")
+        errors += [f"{what}: {error}" for error in scenario.checker.errors]
+    assert not errors, "\n".join(errors)

@@ -2,11 +2,12 @@ import random
 
 import cocotb
 
-from bus import SYNC_HALF
+from bus import HIGH, LOW, SYNC_HALF
 from model import LOG_LATENCY, NO_RESPONSE, Policy, Settings
 from regs import REGS
 from rt import Behaviour, Reply
 from scenario import Scenario
+from test_corners import GOOD, LEVEL_NAMES, held_line_rounds, run_beside_a_stuck_bus_b, transmit_status
 from transfers import FRAME, make_descriptor, run, setup
 
 MUTE = Reply(kind="mute")
@@ -385,4 +386,29 @@ async def gap_after_a_response_cut_short(dut):
             scenario.checker.expect(distance >= gap, f"start at {start} {distance} clocks after the receive pins"
                                                      f" went idle")
         errors += [f"GAP {gap}: {error}" for error in scenario.checker.errors]
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test()
+async def retry_on_bus_a_after_a_response_cut_on_bus_b(dut):
+    """A command sync and one data bit on bus B, then the line held high or low for 100,000 clocks, and a
+    transmit-status mode code preferring bus B, not forced, with one retry on the alternate bus, pushed 1,500
+    clocks after the sync begins, frames stopped. The first attempt starts on bus B once the decoder has ended
+    the response, goes unanswered on the held line, and the retry on bus A starts within one clock of D + GAP
+    and completes."""
+    name = "retry_on_bus_a_after_a_response_cut_on_bus_b"
+    errors = []
+    async for bench, scenario, level in held_line_rounds(dut, name, (HIGH, LOW)):
+        scenario.settings.policies[1] = Policy(1, True, no_response=True)
+        scenario.behave(5, Behaviour(GOOD, per_bus={1: MUTE}))
+        scenario.add(0, transmit_status(5, bus=1, forced=False, policy=1))
+        figure = await run_beside_a_stuck_bus_b(bench, scenario, level, 100_000, [0])
+        buses = [bus for bus, _, _ in bench.starts()]
+        scenario.checker.equal(buses, [1, 0], "buses of the attempts")
+        deviations = retry_deviations(scenario)
+        scenario.checker.expect(len(deviations) == 1 and all(0 <= d <= 1 for d in deviations),
+                                f"retry start minus D + GAP: {deviations}")
+        what = f"bus B {LEVEL_NAMES[level]}"
+        dut._log.info(f"{what}: first attempt on bus B at S + {figure}, retry minus D + GAP {deviations}")
+        errors += [f"{what}: {error}" for error in scenario.checker.errors]
     assert not errors, "\n".join(errors)
