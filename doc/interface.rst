@@ -112,9 +112,10 @@ the wrong bit count. Words are contiguous when each sync begins where the
 previous word's parity ends. A response ends when the line goes idle after a
 parity bit. No legal response is longer than a status word and 32 data words,
 so when the line is still active 42,272 clocks after ``S`` of the sync that
-began a response, the decoder ends the response at once. It delivers a word
-in progress with a bit-count error and no End, and ignores the line until it
-goes idle.
+began a response, the decoder ends the response at once and ignores the
+line until it goes idle. A word begun after the last word delivered, also
+one whose sync is still being decided, is then delivered with a bit-count
+error and no End.
 
 Starts and holds
 ~~~~~~~~~~~~~~~~

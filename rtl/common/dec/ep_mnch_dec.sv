@@ -399,11 +399,13 @@ module ep_mnch_dec
       second_d = SecondW'(1) + SecondW'(line_lag);
     end
 
-    // a response past its longest legal length ends at once: a word in
-    // progress is delivered cut short and the line is ignored until idle
+    // a response past its longest legal length ends at once and the line is
+    // ignored until idle; a word begun after the last one delivered, even one
+    // whose sync is still undecided, is delivered cut short, so a sender that
+    // runs on past its word count is still seen to
     if (expire) begin
-      deliver = pending_q || (state_q inside {ST_DATA, ST_TAIL});
-      short_word = (state_q == ST_DATA);
+      deliver = (state_q != ST_LISTEN);
+      short_word = !pending_q && (state_q != ST_TAIL);
       overrun = pending_q || (state_q == ST_TAIL);
       mute_d = (line != LINE_IDLE);
     end
@@ -655,7 +657,7 @@ module ep_mnch_dec
     end
   end
 
-  `EP_ASSERT(SyncBeforeWord_A, word_valid_o |-> owed_q, clk_i, checked)
+  `EP_ASSERT(SyncBeforeWord_A, word_valid_o |-> owed_q || $past(expire), clk_i, checked)
   `EP_ASSERT(OneWordPerSync_A, sync_valid_o |-> !owed_q, clk_i, checked)
   `EP_ASSERT(WordInTime_A, owed_q |-> owed_clks_q < OwedW'(SyncToEndClks + FirstHalfMaxClks),
              clk_i, checked)
