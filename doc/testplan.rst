@@ -492,6 +492,27 @@ pulses run into to be held from the first pulse until its response ends.
 last past the decision time, and ``test_dec.noise_into_response`` runs such
 bursts into a sync that begins within the decision time or after it.
 
+The response limit of 42,272 clocks from ``S`` of the first sync is covered
+by ``test_dec_limit``, which ``make test-dec`` runs with the other decoder
+modules. The cases ``longest_response_RATE_PATTERN`` send four responses of
+a status word and 32 data words in each plain pattern at exactly ±120 ns,
+at the nominal rate and from a sender 0.1 % fast and slow (``nominal``,
+``sender_fast``, ``sender_slow``). Every word must be valid and receiving
+must end 19 clocks after idle, before the limit. In
+``test_dec_limit.response_past_the_limit`` valid contiguous words run past
+the 33rd, and in ``test_dec_limit.word_in_progress_at_the_limit`` eleven
+bits after the tenth word move the limit into the data bits of the 33rd,
+which must be handed over with a bit-count error and no End.
+``test_dec_limit.stuck_line_after_one_bit`` follows a sync and one data bit
+with a line stuck high or low for 80,000 to 120,000 clocks, and
+``test_dec_limit.stuck_line_never_idle`` with one that is still stuck when
+the test ends. In all of these, receiving and the hold must end at the limit
+within one clock, and no sync, word or hold may follow until the line goes
+idle, after which the next response must decode.
+``test_dec_limit.word_into_stuck_line`` requires a bit-count error on a valid
+word that a stuck line follows with no idle, both when the line goes idle
+after 100 to 3,000 clocks and after 33 words stuck past the limit.
+
 Testbench event rule
 --------------------
 

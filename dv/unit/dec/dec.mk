@@ -12,7 +12,7 @@ DEC_SWEEP_WORDS ?= 2000
 .PHONY: test-dec jitter jitter-sweep
 
 test-dec:
-	DEC_JITTER_WORDS=$(DEC_CI_WORDS) $(DEC_RUN) $(DEC_BUILD)/unit tb_dec test_dec,test_dec_slow,test_dec_jitter \
+	DEC_JITTER_WORDS=$(DEC_CI_WORDS) $(DEC_RUN) $(DEC_BUILD)/unit tb_dec test_dec,test_dec_slow,test_dec_jitter,test_dec_limit \
 	  $(DEC_SEED) $(DEC_FILELIST)
 
 # these runs draw their stimulus from a fixed seed; the jitter target also

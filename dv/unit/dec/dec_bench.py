@@ -243,7 +243,7 @@ class DecoderBench:
 
     def _check_ends(self, reference, report):
         required = {w.tag + WORD_END + END_DELAY for w in reference.words if w.full_length}
-        allowed = {w.tag + WORD_END + END_DELAY for w in reference.words}
+        allowed = {w.tag + WORD_END + END_DELAY for w in reference.words if w.end_allowed}
         seen = set(self.ends)
         for cycle in sorted(required - seen):
             report.add("other_errors", f"no end pulse at {cycle:#x}")
@@ -279,7 +279,8 @@ class DecoderBench:
         """Each onset holds starts from at most INPUT_LATENCY clocks later,
         for the decision time and then until the level on the line has ended
         or the sync it began is decided. A confirmed sync holds until its
-        response ends, and a word cut short holds until its end pulse."""
+        response ends, and a word cut short holds until its end pulse. A
+        response that outlasts the limit ends there."""
         required = []
         optional = []
         receiving = self._intervals(self.receiving)
@@ -319,11 +320,16 @@ class DecoderBench:
                 required.append((onset + INPUT_LATENCY, confirm + CONFIRM_DELAY))
             else:
                 optional.append((confirm + SYNC_HALF_MIN, confirm + CONFIRM_DELAY))
-            release = activity.idle + RESPONSE_END_CLOCKS
-            if activity.last_tag is not None:
-                release = max(release, activity.last_tag + WORD_END + END_DELAY)
-            kind = self._last_word_kind(reference, activity)
-            checked = malformed_release or kind not in ("short word", "long word")
+            if activity.cut is not None:
+                release = ended = activity.cut
+                checked = True
+            else:
+                ended = activity.idle + RESPONSE_END_CLOCKS
+                release = ended
+                if activity.last_tag is not None:
+                    release = max(release, activity.last_tag + WORD_END + END_DELAY)
+                kind = self._last_word_kind(reference, activity)
+                checked = malformed_release or kind not in ("short word", "long word")
             if checked:
                 required.append((confirm + CONFIRM_DELAY, release - 1))
                 optional.append((release - 1, release + 1))
@@ -333,12 +339,13 @@ class DecoderBench:
                 optional.append((early - 2, release + 2))
 
             found = take(receiving, used_receiving, confirm + SYNC_HALF_MIN, confirm + CONFIRM_DELAY)
-            idle_end = activity.idle + RESPONSE_END_CLOCKS
             if found is None:
                 report.add("other_errors", f"receiving not raised at the confirmation of {confirm:#x}")
-            elif checked and (found[1] is None or abs(found[1] - idle_end) > 1):
-                report.add("other_errors", f"receiving of {confirm:#x} ended at {found[1]}, "
-                                           f"{RESPONSE_END_CLOCKS} clocks after idle expected")
+            elif checked and (found[1] is None or abs(found[1] - ended) > 1):
+                expected = ("at the response limit" if activity.cut is not None
+                            else f"{RESPONSE_END_CLOCKS} clocks after idle")
+                report.add("other_errors", f"receiving of {confirm:#x} ended at {found[1]}, {expected} "
+                                           f"({ended}) expected")
 
         held = [(rise, fall if fall is not None else rise + 10**9) for rise, fall in self._intervals(self.hold)]
         for low, high in _subtract(_union(required), _union(held + optional)):

@@ -6,7 +6,7 @@ time of the cycle in which a level is first present at the pins.
 """
 
 from bisect import bisect_right
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 import math
 
 from line import CLOCK_PS, HALF_BIT, HIGH, IDLE, LOW, odd_parity
@@ -21,11 +21,15 @@ RESPONSE_END_CLOCKS = 19
 LEVEL_MAX = 123
 WORD_END = 1184
 BIT_START = 96
+# a status word and 32 data words, from S of the first sync
+RESPONSE_LIMIT = 42272
 
 # fixed latencies the decoder states for its outputs
 INPUT_LATENCY = 6
 CONFIRM_DELAY = 82
 END_DELAY = 2
+# hand-over of a word that the line does not end, after its End
+FOLLOWED_DELIVERY = 83
 
 LEVELS = {(1, 0): HIGH, (0, 1): LOW, (0, 0): IDLE}
 
@@ -46,6 +50,7 @@ class ExpectedWord:
     bit_count: int | None
     contiguous: int
     full_length: bool
+    end_allowed: bool = True
 
 
 @dataclass
@@ -60,6 +65,8 @@ class Activity:
     # continuous, or None where only the decision time bounds it
     hold_end: tuple | None = None
     last_tag: int | None = None
+    # cycle at which the response limit ended the response
+    cut: int | None = None
 
 
 class Clock:
@@ -181,6 +188,7 @@ class Reference:
     def _activity(self, index):
         """Decodes from an onset up to the next idle run."""
         onset = self.runs[index][0]
+        first_word = len(self.words)
         first_mid_sync = None
         mid_sync = self._first_sync(index)
         contiguous = 0
@@ -207,6 +215,12 @@ class Reference:
         while index < len(self.runs) and self.runs[index][1] != IDLE:
             index += 1
         idle = self.runs[index][0] if index < len(self.runs) else None
+        cut = None
+        if first_mid_sync is not None:
+            limit = self.clock.cycle(first_mid_sync) + RESPONSE_LIMIT
+            if idle is None or self.clock.cycle(idle) > limit:
+                cut = limit
+                self._cut(first_word, limit)
         continuous, hold_end = self._decision(first_index, onset, first_mid_sync, idle)
         self.activities.append(Activity(
             onset=self.clock.cycle(onset),
@@ -216,8 +230,25 @@ class Reference:
             continuous=continuous,
             hold_end=hold_end,
             last_tag=self.words[-1].tag if first_mid_sync is not None else None,
+            cut=cut,
         ))
         return index
+
+    def _cut(self, first_word, limit):
+        """Ends the words of a response at the limit. A word handed over
+        before it stays as decoded, a word still in progress has a bit-count
+        error and no End past the limit, and no later sync is confirmed."""
+        kept = self.words[:first_word]
+        for word in self.words[first_word:]:
+            if word.tag + CONFIRM_DELAY >= limit:
+                break
+            if word.tag + WORD_END + FOLLOWED_DELIVERY >= limit:
+                kept.append(replace(word, data=None, manchester=None, parity=None, bit_count=1,
+                                    full_length=False,
+                                    end_allowed=word.tag + WORD_END + END_DELAY < limit))
+                break
+            kept.append(word)
+        self.words = kept
 
     def _decision(self, index, onset, first_mid_sync, idle):
         """Whether the onset's hold lasts until the first sync is confirmed,

@@ -107,6 +107,15 @@ class Line:
         self._set(self.now, IDLE)
         return mid_syncs
 
+    def stuck(self, level, clocks):
+        """The line held at one level, with no idle stretch after what was
+        sent before, as a sender that fails on leaves it."""
+        if self.transitions and self.transitions[-1] == [self.now, IDLE]:
+            self.transitions.pop()
+            self.level = self.transitions[-1][1] if self.transitions else IDLE
+        self._set(self.now, level)
+        self.now += round(clocks * CLOCK_PS)
+
     def pulses(self, widths_clocks, first=HIGH, end_idle=True):
         """Noise: alternating pulses of the given widths."""
         level = first

@@ -166,13 +166,17 @@ def traffic(line, rng, words, floor, length=None):
     line.idle(400)
 
 
-async def run_pattern(bench, rng, pattern, slow, rate, jitter_ps, words):
-    """Drives one pattern and returns the report against the reference."""
+async def run_pattern(bench, rng, pattern, slow, rate, jitter_ps, words, length=None):
+    """Drives one pattern and returns the report against the reference.
+    Without a length, a sender off nominal sends responses of
+    RATE_MESSAGE_WORDS words and a nominal one those that traffic() draws."""
     floor = MIN_GAP
     if pattern in MOVING_ENDS:
         floor += 2 * jitter_ps / CLOCK_PS
+    if length is None and rate != 1.0:
+        length = RATE_MESSAGE_WORDS
     line = bench.line(rate=rate)
-    traffic(line, rng, words, floor, None if rate == 1.0 else RATE_MESSAGE_WORDS)
+    traffic(line, rng, words, floor, length)
     widths = slow_widths(jitter_ps) if slow else None
     moved, driven = displaced(line, rng, pattern, jitter_ps, widths)
     bench.clear()
