@@ -113,6 +113,21 @@ Messages and buffers
        reply starts within one sync decision time (193 clocks) of the onset
      - ``test_rt_transmit.reply_waits_for_a_quiet_line``
      - ``outcome.LATE_REPLY``
+   * - another sender's command sync and one data bit on bus A, then the
+       line stuck high or low for 80,000 to 120,000 clocks, on an idle bus
+       and between ``P`` and the reply start of a transmit command on bus A,
+       which ends as ``WORD_COUNT``. Commands on bus B before and after the
+       response limit and on bus A after the line goes idle are served on
+       time, and bus A's decoder ends the response at the limit
+     - ``test_rt_stuck.other_sender_stuck_on_bus_a``
+     - ``outcome.WORD_COUNT``
+   * - a receive of 4 or 32 data words on bus A whose last word a line stuck
+       high or low follows with no idle. That word has a bit-count error, so
+       the message ends as ``DATA_ERROR`` with no reply, bus A's decoder
+       ends the response at the limit from the command's ``S``, and a
+       command on bus B during the stuck line shows ME
+     - ``test_rt_stuck.receive_into_stuck_bus_a``
+     - ``outcome.DATA_ERROR``
    * - a ``LOCK`` write at every cycle from 20 before to 32 after the valid
        end of a ping-pong receive, then a further message while locked
      - ``test_rt_buffers.lock_swept_across_a_commit``
@@ -373,9 +388,15 @@ Each measurement is printed by its test as one line that starts with
    * - words with every zero crossing moved by up to 120 ns
      - ``test_rt_jitter.jitter_receive``
      - no word error
+   * - clocks from ``S`` of the sync that began a response on a stuck bus A
+       to the end of its decoder's hold and receiving
+     - ``test_rt_stuck.other_sender_stuck_on_bus_a``,
+       ``test_rt_stuck.receive_into_stuck_bus_a``
+     - 42,272 within one clock
 
 The delivery cycle of the superseding word is read at ``word_valid_o`` of
-the block's decoder through the hierarchy, for that measurement only.
+the block's decoder through the hierarchy, and the end of a response at the
+limit at its ``hold_o`` and ``receiving_o``, for those measurements only.
 
 Random regression
 -----------------

@@ -8,7 +8,7 @@ RT_TB_RUN = $(if $(SIM_RUN),$(SIM_RUN),tools/cocotb-run.sh)
 # the random start state of the bus controller's runs, applied to this block
 RT_TB_SIM_ARGS = $(subst ep_bc,ep_rt,$(SIM_RANDOM_INIT_ARGS))
 RT_TB_PATH := $(CURDIR)/dv/rt/tb:$(CURDIR)/dv/rt/tests
-RT_TB_MODULES := receive transmit mode legality rtrt supersede timing host reset jitter buffers modes rings meet
+RT_TB_MODULES := receive transmit mode legality rtrt supersede timing host reset jitter buffers modes rings meet stuck
 RT_TB_TARGETS := $(foreach module,$(RT_TB_MODULES),test-rt-$(module))
 
 RT_TEST_TARGETS += $(RT_TB_TARGETS)
