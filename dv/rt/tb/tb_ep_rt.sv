@@ -222,12 +222,18 @@ module tb_ep_rt
 
   // An onset that reaches the receive pins less than the decoder's input
   // latency (6 clocks) before a start cannot hold it, so only activity heard
-  // for longer counts against the start.
+  // for longer counts against the start. Activity that has outlasted the
+  // longest legal response no longer holds it: the decoder ends a response
+  // 42,271 clocks after its mid-sync crossing, which is at least 76 clocks
+  // after the onset.
   localparam realtime InputLatency = 6 * 15.625;
+  localparam realtime ResponseLimit = (42271 + 76) * 15.625;
 
   for (genvar b = 0; b < NumBuses; b++) begin : g_bus
     always @(posedge heard[b]) heard_since[b] = $realtime;
-    always @(negedge tx_inh[b]) start_heard[b] = heard[b] && ($realtime - heard_since[b] >= InputLatency);
+    always @(negedge tx_inh[b])
+      start_heard[b] = heard[b] && ($realtime - heard_since[b] >= InputLatency)
+          && ($realtime - heard_since[b] < ResponseLimit);
 
     `EP_ASSERT(a_pins_known, !$isunknown({tx_inh[b], tx_p[b], tx_n[b]}), clk, checking)
     `EP_ASSERT(a_idle_pins, !tx_inh[b] || (!tx_p[b] && !tx_n[b]), clk, checking)

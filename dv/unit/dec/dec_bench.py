@@ -225,10 +225,11 @@ class DecoderBench:
         return "contiguous flag wrong" if seen["contiguous"] else "marked not contiguous"
 
     def _check_syncs(self, reference, report):
-        pairs, extra = self._match([w.tag for w in reference.words], self.syncs,
+        confirmed = [word for word in reference.words if word.synced]
+        pairs, extra = self._match([w.tag for w in confirmed], self.syncs,
                                    lambda item: item["tag"])
         for index, seen_index in pairs:
-            expected = reference.words[index]
+            expected = confirmed[index]
             if seen_index is None:
                 report.add("other_errors", f"no sync confirmation for S {expected.tag:#x}")
                 continue

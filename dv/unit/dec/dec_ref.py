@@ -51,6 +51,7 @@ class ExpectedWord:
     contiguous: int
     full_length: bool
     end_allowed: bool = True
+    synced: bool = True
 
 
 @dataclass
@@ -237,10 +238,20 @@ class Reference:
     def _cut(self, first_word, limit):
         """Ends the words of a response at the limit. A word handed over
         before it stays as decoded, a word still in progress has a bit-count
-        error and no End past the limit, and no later sync is confirmed."""
+        error and no End past the limit, and no later sync is confirmed. A
+        sync still being decided after the last word handed over is a word in
+        progress too: it is handed over unconfirmed, with the new sync's tag
+        once its crossing has reached the decoder and the last word's before."""
         kept = self.words[:first_word]
         for word in self.words[first_word:]:
             if word.tag + CONFIRM_DELAY >= limit:
+                if len(kept) > first_word and word.tag + INPUT_LATENCY > limit:
+                    last = kept[-1]
+                    kept.append(replace(last, data=None, manchester=None, parity=None, bit_count=1,
+                                        full_length=False, end_allowed=False, synced=False))
+                elif len(kept) > first_word:
+                    kept.append(replace(word, data=None, manchester=None, parity=None, bit_count=1,
+                                        contiguous=1, full_length=False, end_allowed=False, synced=False))
                 break
             if word.tag + WORD_END + FOLLOWED_DELIVERY >= limit:
                 kept.append(replace(word, data=None, manchester=None, parity=None, bit_count=1,
