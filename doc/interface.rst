@@ -111,11 +111,10 @@ A received word is invalid if it has a Manchester error, a parity error or
 the wrong bit count. Words are contiguous when each sync begins where the
 previous word's parity ends. A response ends when the line goes idle after a
 parity bit. No legal response is longer than a status word and 32 data words,
-so when the line is still active 42,272 clocks after ``S`` of the sync that
-began a response, the decoder ends the response at once and ignores the
-line until it goes idle. A word begun after the last word delivered, also
-one whose sync is still being decided, is then delivered with a bit-count
-error and no End.
+so the decoder ends a response whose line is still active 42,271 clocks after
+``S`` of the sync that began it, and ignores the line until it goes idle. A
+word begun after the last word delivered, also one whose sync is still being
+decided, is then delivered with a bit-count error and no End.
 
 Starts and holds
 ~~~~~~~~~~~~~~~~
@@ -149,9 +148,10 @@ clocks after its first edge. The longest hold by activity that confirms no
 sync therefore ends about 391 clocks after its onset.
 
 Once a valid sync is confirmed, the start is held until that response ends,
-19 clocks after the line goes idle or when the decoder ends a response that
-is too long, and never before ``End + 2`` of its last word, the cycle in which that End reaches the gap timers. The second bound is
-the later one when the line goes idle inside the last word. After an RT-RT
+19 clocks after the line goes idle or, for a response that is too long,
+42,271 clocks after its first ``S``, and never before ``End + 2`` of its
+last word, the cycle in which that End reaches the gap timers. The second
+bound is the later one when the line goes idle inside the last word. After an RT-RT
 attempt, a status from its transmitting RT that no window accepted also holds
 the start through the receiving RT's window that follows it, as "Outcome of
 one attempt" states. A start whose gap release falls in a hold is therefore

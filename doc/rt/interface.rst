@@ -200,9 +200,11 @@ clocks) after the onset, the hold is released when the bus level then on the
 line ends without beginning a sync, with the bounds that the bus controller's
 interface specification gives under "Starts and holds". An onset that
 reaches the pins less than the decoder's input latency (6 clocks) before the
-reply start does not hold the reply. The reply starts as soon as the hold is
-released, and the message ends as ``LATE_REPLY`` if ``R - P`` exceeds
-``RESP_DELAY + 1``.
+reply start does not hold the reply. Activity that the decoder takes as a
+response holds the reply until that response ends, at the latest at the
+length limit that the bus controller's interface specification gives under
+"Receiver". The reply starts as soon as the hold is released, and the
+message ends as ``LATE_REPLY`` if ``R - P`` exceeds ``RESP_DELAY + 1``.
 
 A broadcast is complete once the line has gone idle after its last word. A
 sync confirmed after that belongs to the next message and does not end the

@@ -109,16 +109,25 @@ against the Python reference model in `dv/tb`.
 - Synthesis builds for nine tenths of the period and times the netlist at
   the real clock, so the estimate shows the logic's own margin rather than
   the area recovery's.
-- The retry engine accepts a scheduled entry no earlier than 64 clocks
-  before its start, so an aperiodic head that fits ahead of it runs first.
-  An accepted entry used to hold the engine for up to a frame, and such a
-  head ended as `FIT_TIMEOUT`.
+- The retry engine accepts an entry of the current frame no earlier than 64
+  clocks before its start, and an entry of the next frame as soon as it is
+  free, so that entry starts on time after a tick that comes early. An
+  aperiodic head that fits ahead of a waiting entry takes its place and runs
+  first. An accepted entry used to hold the engine for up to a frame, and
+  such a head ended as `FIT_TIMEOUT`.
+- An end record without bus activity (`NEVER_FITS`, `FIT_TIMEOUT`, a flush)
+  passes the retry engine only 64 clocks or more ahead of the next fixed
+  start.
 - An `ENABLE` clear after the frames were started again inside one message
   withdraws the frame that the last tick began, not the next one.
 - The decoder holds a start until the end of a received word that an idle
   line cuts short, so the gap after a faulty response is kept, and its
   decision hold lasts while the line stays active. The remote terminal's
   reply waits in the same way.
+- The decoder ends a response that outlasts a status word and 32 data words
+  (42,271 clocks after its first sync's mid-sync crossing) and ignores the
+  line until it goes idle, so a line stuck after a sync no longer holds the
+  starts on both buses.
 - `VERSION` reads `0x00000101`, and the register header gives its fields.
 - The AXI slave's request assertions are switched off from the fall of
   `rst_ni`, so a manager may drop its valids as reset falls.
@@ -536,7 +545,7 @@ unless a row says otherwise.
 | The decoder loses words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs: 117 of 10,000 in `random_sign_transitions`, 48 and 65 with the sender 0.1 % fast and slow (all three in `dv/known_failures.txt`), so `make jitter` fails; the jitter sweep's clean level is about 116 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock, and a chain of them needs a decision that waits for several crossings. Of the 117 lost words of `random_sign_transitions`, 95 carry a Manchester flag (with parity or bit-count flags in 42) and 22 are marked not contiguous with right data; none is missing, extra or valid with wrong data, and the offset forms show the same. The Manchester-error rule for a late mid-bit crossing lost 12 more words at the limit (105 before), because at exactly ±120 ns a valid word and a word with no mid-bit crossing give the same sampled crossings |
 | Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
 | The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
-| A valid sync followed by a line that sticks at one level, or keeps toggling with levels of 76 to 123 clocks without going idle, holds every start of the bus controller on both buses, the alternate-bus retry included, for as long as the line stays so; the remote terminal's reply on that bus is held likewise | the decoder holds a confirmed response until its line goes idle, as the specification states, and the bus controller's start hold is the OR of both decoders; a bound on that hold would change the receiver's rule. Found by reading the RTL, not simulated |
+| A word that runs with no idle into a line held at one level is handed over at `End + 83` without a bit-count error, so a receive whose last data word runs into a held line is stored and answered by the remote terminal (`test_dec_limit.stuck_line_after_one_bit`, `stuck_line_never_idle`, `word_into_stuck_line`, `test_rt_stuck.receive_into_stuck_bus_a`, all in `dv/known_failures.txt`) | a word followed by a level is handed over 76 clocks into that level, before the level can be told from the first half of a contiguous sync; flagging it would move the hand-over of every contiguous word, on which both blocks' timing rules rest. The decoder still ends such a response at its length limit |
 | A response whose sync begins more than 178 clocks after an onset, on a line that has stayed active since, holds a start only from its sync confirmation, so a start can overlap its first 170 or so clocks | noise that outlasts the decision time must not hold a retry (`test_retry.noise_on_failed_bus_leaves_retry_at_timeout_plus_gap`), so the hold cannot last while the line is active; the bound is 185 clocks for a crossing at the pins and 178 for one taken through a low-low stretch, which the decoder takes up to 7 clocks late; the specification states the bound |
 | `rst_ni` low across only one rising edge is outside the specifications: a held AXI response is still delivered after such a reset, and the decoder filter's `ChangeMatchesLine_A` fires | the reset synchronizer then gives an internal reset of one clock that begins after `rst_ni` has risen; the specifications require at least two edges |
 | The fail-safe of either block cannot trip through the ports | the minimum (43,520 clocks) exceeds the longest legal transmission (42,240 clocks), so their tests force a lower value on an internal net |
@@ -554,7 +563,6 @@ unless a row says otherwise.
 | The exclusions of retry, sequencer and lookahead points added with the closure tests rest on reading the RTL | no formal proof was run for them |
 | Mutants 21 and 32 are waived, not proved | their equivalence proofs on the whole sequencer (25 minutes) and the whole decoder (15 minutes) did not finish |
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or accepted ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
-| After a tick that comes before `MINOR_PERIOD` has elapsed, an entry of the new frame with an offset below 7 starts late, at `T0 + 7`, and is logged as `LATE_START` (measured at offsets 0, 3, 6, 10 and 40 in `test_sched.early_tick_before_a_short_offset`) | the start of a next-frame entry is counted from `MINOR_PERIOD`, so an entry due within 64 clocks of an early tick is accepted only at the tick; the model allows 16 clocks for such a start and takes its lateness from the pins |
 | The reference model counts a scheduled message as in progress for `FRAME_OVERRUN` only up to its last word's End or `D`, while the block counts it up to 25 clocks after its last response's line goes idle, or to `D + 87` (measured by sweeping a tick clock by clock, the specification states it) | no test places a tick in that window, so the model was not changed |
 | A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time, and by up to about 391 clocks while the line stays active past it | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
 | The log writer's row contents are proved only to 18 clocks from reset | k-induction does not close over the writer's event queue |
