@@ -55,6 +55,7 @@ module ep_sched
   logic slot_pop;
   logic slot_held_q;
   logic slot_held_d;
+  logic slot_ordered_q;
   walk_state_e walk_state;
   epoch_t walk_epoch;
   logic [MinorIndexW-1:0] walk_minor;
@@ -267,16 +268,13 @@ module ep_sched
   // an entry of the current frame waits in the slot until AcceptLead clocks
   // before its start, so an aperiodic head that fits first finds the retry
   // engine free
-  // an entry of the next frame is offered at once, because the tick that
-  // begins its frame may come at any time, and is withdrawn back to the slot
-  // when a head fits before it
-  // before the first tick only an entry with an offset below the lead is
-  // offered
+  // the tick that begins the next frame may come at any time, so an entry of
+  // that frame with an offset below the lead is offered at once and is
+  // withdrawn back to the slot when a head fits before it; the others wait
+  // for the tick
   always_comb begin
     if (slot_class == ENTRY_CURRENT) begin
       sched_due = ({1'b0, frame.now} + (OffsetW + 1)'(AcceptLead) >= {1'b0, slot_start});
-    end else if (running) begin
-      sched_due = 1'b1;
     end else begin
       sched_due = (slot_start < OffsetW'(AcceptLead));
     end
@@ -361,6 +359,17 @@ module ep_sched
 
   // message accepted until it starts, is withdrawn or ends unstarted
   // a start in the first cycle of the next frame still counts in its own frame
+  // an entry accepted again after it yielded to a head is logged out of order once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_ordered_q <= 1'b0;
+    end else if (slot_pop || (slot_valid && (slot_class == ENTRY_DROP))) begin
+      slot_ordered_q <= 1'b0;
+    end else if (accept && offer_out_of_order_q) begin
+      slot_ordered_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_length_q <= '0;
@@ -515,7 +524,7 @@ module ep_sched
       };
     end
 
-    if (accept && (offer_q.kind == OFFER_RUN) && offer_out_of_order_q) begin
+    if (accept && (offer_q.kind == OFFER_RUN) && offer_out_of_order_q && !slot_ordered_q) begin
       order_valid_d = 1'b1;
       order_event_d = '{
           code: EV_OUT_OF_ORDER,
@@ -625,6 +634,11 @@ module ep_sched
              slot_held_q && flight_q |-> !flight_aperiodic_q && (flight_index_q == slot.index)
              && (flight_epoch_q == slot.epoch))
   `EP_ASSERT(NoTakeWhileHeld_A, slot_held_q |-> !slot_take)
+  `EP_ASSERT(OrderedOnlyInSlot_A, slot_ordered_q |-> slot_valid && slot.out_of_order)
+  `EP_ASSERT(NextFrameOfferShort_A,
+             offer_valid_o && !$past(offer_valid_o) && !offer_o.aperiodic
+             && (offer_o.kind == OFFER_RUN) && (offer_class == ENTRY_AHEAD)
+             |-> (offer_o.target.offset < OffsetW'(AcceptLead)))
 
   // every captured entry leaves the slot once it has started or ended, or, unbegun, by a drop
   `EP_ASSERT(SlotNotLost_A,
