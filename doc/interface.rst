@@ -85,8 +85,10 @@ transmission while a response is arriving, that is, when the first edge of a
 response reached the pins at least the decoder's input latency (6 clocks)
 before the start, on an idle line or no later than 178 clocks after the onset
 of the activity it follows. A response that begins later on a line that has
-stayed active holds the start from its sync confirmation. The block never
-cuts its own transmission, except by the fail-safe.
+stayed active holds the start from its sync confirmation. A response is
+arriving until the decoder ends it, at the latest at the length limit that
+"Receiver" gives. The block never cuts its own transmission, except by the
+fail-safe.
 
 Receiver
 ~~~~~~~~
@@ -465,25 +467,25 @@ checked for lateness.
 
 The retry engine accepts an entry of the current frame no earlier than 64
 clocks before its start, so an aperiodic head that fits ahead of it can run
-first. An entry of the next frame is accepted as soon as the engine is free,
-because the tick that begins its frame can come at any time. Until such an
-entry starts, an aperiodic head that fits before it takes its place: the
-entry is withdrawn with no end and is accepted again once the engine is
-free. Before
-the first tick only an entry whose offset is below 64 is accepted, and an
-out-of-order entry is accepted as soon as the engine is free. An entry that
-has not been accepted does not hold the retry engine and is not counted by
-``STATUS.MESSAGE``. The message's first bus and its
-ping-pong transmit swap are decided two clocks after acceptance, from the
-demoted bitmap and ``swap_toggle`` in that cycle, so a swap toggle or
-``HEALTH_RESTORE`` written later applies from the next instance.
+first. Because the tick that begins the next frame can come at any time, an
+entry of that frame (of frame 0 before the first tick) whose offset is below
+64 is accepted as soon as the engine is free, and one with a larger offset
+only after the tick. Until such an early entry starts, an aperiodic head
+that fits before it takes its place: the entry is withdrawn with no end and
+is accepted again once the engine is free. An out-of-order entry is accepted
+as soon as the engine is free. An entry that has not been accepted does not
+hold the retry engine and is not counted by ``STATUS.MESSAGE``. The
+message's first bus and its ping-pong transmit swap are decided two clocks
+after acceptance, from the demoted bitmap and ``swap_toggle`` in that cycle,
+so a swap toggle or ``HEALTH_RESTORE`` written later applies from the next
+instance.
 
 At a tick, every entry of the previous frame that has not started (including
 one accepted and waiting) is withdrawn and ends once as ``SKIPPED``. When any
 entry was withdrawn, or a message, scheduled or aperiodic and begun in that
 frame or earlier, is still in progress, the tick also logs ``FRAME_OVERRUN``
-with the index of the frame that overran. For this a message is in progress up to the cycle 25 clocks after
-its last response's line goes idle, or up to ``D + 87`` when nothing
+with the index of the frame that overran. For this a message is in progress
+up to the cycle 25 clocks after its last response's line goes idle, or up to ``D + 87`` when nothing
 answered, so a ``sync_i`` pulse in that cycle still logs the overrun. A
 message in progress is never cut. Entries of the new frame whose
 offsets pass meanwhile start late.
@@ -493,7 +495,9 @@ retries, withdraws the rest of the current frame as ``SKIPPED`` and stops
 the frames. The current frame is the one the last tick began, also when
 that tick started the frames again while a message of the stopped frames
 was still in progress. An entry of the next frame already captured ahead is
-dropped without an end, because its frame never begins. The frame registers change effect at the next tick. Descriptor,
+dropped without an end, because its frame never begins, unless it was
+accepted early with a descriptor error, which ends it as ``DESC_ERROR`` at
+once. The frame registers change effect at the next tick. Descriptor,
 policy and timing changes apply from the next capture.
 
 Capture and worst-case duration

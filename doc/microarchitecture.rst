@@ -93,12 +93,20 @@ Scheduler to retry engine
   ``OFFER_FAIL`` for one that ends at once with ``fail_outcome``. Skips and
   immediate failures go through the retry engine so that every end has one
   path to the host.
-* ``ep_sched`` raises ``offer_valid`` for a scheduled run from ``AcceptLead``
-  (64) clocks before its start, counting the start of an entry of the next
-  frame from ``MINOR_PERIOD``. An out-of-order entry is offered at once, and
-  before the first tick only an entry with an offset below 64 is offered.
-  Until then the entry waits in the lookahead slot, so the engine stays free
-  for an aperiodic head that fits ahead of it.
+* ``ep_sched`` raises ``offer_valid`` for a scheduled run of the current
+  frame from ``AcceptLead`` (64) clocks before its start. Until then the
+  entry waits in the lookahead slot, so the engine stays free for an
+  aperiodic head that fits ahead of it. An entry of the next frame (of frame
+  0 before the first tick) is offered at once when its offset is below 64,
+  because the tick may come early, and otherwise after the tick. An
+  out-of-order entry is offered at once.
+* The slot keeps an offered entry (``slot_held_q``) until it starts or ends.
+  When an aperiodic head fits while an early entry waits, ``ep_sched``
+  withdraws the entry with requeue, so it ends nowhere, and offers it again
+  from the slot once the head has been taken. Its ``OUT_OF_ORDER`` record is
+  written at the first acceptance only. An end record without bus activity
+  fits only with ``EndRoom`` (64) clocks of room, which covers its pass and
+  the entry's new acceptance.
 * ``busy`` is high from acceptance until the end report has been taken.
 * ``started`` pulses once per message, in the cycle its first sync is on the
   pins.
@@ -237,9 +245,12 @@ Module                   Contents
   the line has ended or the sync it began is decided. It is also high from a
   confirmed sync until the response ends, and while a confirmed word's
   ``end`` pulse is still due.
-* ``receiving`` is high from a confirmed sync until the response ends.
+* ``receiving`` is high from a confirmed sync until the response ends. A
+  counter loaded at the confirmation that begins a response ends it 42,271
+  clocks after its tag, and a mute state then ignores the line until it goes
+  idle. The word in progress is delivered with a bit-count error.
 * ``end`` pulses ``DecEndDelay`` cycles after the pin time of each received
-  word's end (mid-sync plus 1184).
+  word's end (mid-sync plus 1184), except for a word cut by that limit.
 * ``blank`` (the own encoder's ``active``) makes the decoder ignore its input
   while the encoder transmits and for ``DecBlankClks`` after.
 
