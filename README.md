@@ -110,11 +110,11 @@ against the Python reference model in `dv/tb`.
   the real clock, so the estimate shows the logic's own margin rather than
   the area recovery's.
 - The retry engine accepts an entry of the current frame no earlier than 64
-  clocks before its start, and an entry of the next frame as soon as it is
-  free, so that entry starts on time after a tick that comes early. An
-  aperiodic head that fits ahead of a waiting entry takes its place and runs
-  first. An accepted entry used to hold the engine for up to a frame, and
-  such a head ended as `FIT_TIMEOUT`.
+  clocks before its start, and an entry of the next frame with an offset
+  below 64 as soon as it is free, so that entry starts on time after a tick
+  that comes early. An aperiodic head that fits ahead of such a waiting
+  entry takes its place and runs first. An accepted entry used to hold the
+  engine for up to a frame, and such a head ended as `FIT_TIMEOUT`.
 - An end record without bus activity (`NEVER_FITS`, `FIT_TIMEOUT`, a flush)
   passes the retry engine only 64 clocks or more ahead of the next fixed
   start.
@@ -456,8 +456,8 @@ read again.
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
 | mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
 | protocol models | no error, no deadlock | both pass | `make model` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,145 cells (5,742 flops), area 998,361 µm² with the RAM macro, met with 1.66 ns by the synthesis estimate at 64 MHz | `make synth` (in `make pnr`) |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 40,920 cells (fill and decap excluded) with the RAM macro, 1,120,517 µm² in a 1,457,531 µm² core (76.9 %), die 1280 × 1220 µm, and 25,245 decap and 14,958 fill cells; worst setup slack +3.919 ns slow (`chip_time_i[1]` to `u_sched.u_timer.start_reached_q`), +5.361 ns fast; worst hold slack +0.238 ns slow, +0.145 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,276 cells (5,778 flops), area 1,001,686 µm² with the RAM macro, met with 1.62 ns by the synthesis estimate at 64 MHz | `make synth` (in `make pnr`) |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 41,002 cells (fill and decap excluded) with the RAM macro, 1,123,435 µm² in a 1,457,531 µm² core (77.1 %), die 1280 × 1220 µm, and 25,082 decap and 14,852 fill cells; worst setup slack +4.753 ns slow (`chip_time_i[1]` to `u_seq.u_trail.g_bus[1].late_q`), +5.598 ns fast; worst hold slack +0.344 ns slow, +0.127 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr` (`make equiv-routed`), `make equiv-synth` |
 | equivalence, the decoder before the split against the split RTL, and the decoder before the tag change against the new RTL, both before the hold changes | proved | equivalent, 155 outputs compared, 0 differences, in each (1.1 before the hold changes) | `make equiv-unit` |
 | equivalence, a netlist of the current decoder against its RTL | proved | equivalent, 155 outputs compared, 0 differences | `make synth-unit`, `make equiv-unit` |
@@ -469,11 +469,11 @@ The five latest paths of `make synth` at the slow corner:
 
 | Slack | Start | End |
 | --- | --- | --- |
-| 1.66 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[23]` |
-| 1.69 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[24]` |
-| 1.78 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[22]` |
-| 1.89 ns | `chip_time_i[1]` | `u_sched.u_timer.start_reached_q` |
-| 1.93 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[19]` |
+| 1.62 ns | `g_bus[0].u_enc.sending_q` | `u_sched.u_aper.earliest_q[23]` |
+| 1.70 ns | `g_bus[0].u_enc.sending_q` | `u_sched.u_aper.earliest_q[24]` |
+| 1.83 ns | `g_bus[0].u_enc.sending_q` | `u_sched.u_aper.earliest_q[22]` |
+| 1.95 ns | `g_bus[0].u_enc.sending_q` | `u_sched.u_aper.earliest_q[21]` |
+| 2.00 ns | `chip_time_i[1]` | `u_sched.u_timer.start_reached_q` |
 
 ### Remote terminal
 
@@ -492,8 +492,8 @@ The five latest paths of `make synth` at the slow corner:
 | one transmitter at a time, none on a shut-down bus, both buses idle within two clocks of a supersede strobe, one end record for every validated command, each end within 45,343 clocks of the message's last event | proved | 6 properties proved by k-induction (depth 4) on the command unit, message engine and both encoders with the product's widths; SVA twins pass under random traffic on both buses | `make formal` (`formal-rt_msg`, `formal-sva`) |
 | mutants, 30 rows | every one killed, at most two waived | 27 killed, each by the one test case its row names, 2 proved equivalent on harnesses of their own (13, 18), 1 waived (2); all 30 in CI | `make mutants-rt` |
 | line and branch coverage of `rtl/rt` | 90 % | 99.0 % of 608 points after the listed exclusions (`rtl/common` 93.7 % of 349, reported apart); 155 of 155 test-plan cover points | `make coverage-rt` (in `make coverage`) |
-| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 23,103 cells (4,359 flops), area 873,465 µm² with the RAM macro, met with 2.12 ns by the synthesis estimate at 64 MHz | `make synth-rt` (in `make pnr-rt`) |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 29,956 cells (fill and decap excluded) with the RAM macro, 962,213 µm² in a 1,227,569 µm² core (78.4 %), die 1160 × 1140 µm, and 19,857 decap and 11,230 fill cells; worst setup slack +5.180 ns slow, +5.651 ns fast (both `s_axi_wvalid_i` to `s_axi_awready_o`); worst hold slack +0.247 ns slow, +0.114 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-rt` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 23,192 cells (4,393 flops), area 875,776 µm² with the RAM macro, met with 1.73 ns by the synthesis estimate at 64 MHz | `make synth-rt` (in `make pnr-rt`) |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 30,181 cells (fill and decap excluded) with the RAM macro, 966,021 µm² in a 1,227,569 µm² core (78.7 %), die 1160 × 1140 µm, and 19,486 decap and 11,671 fill cells; worst setup slack +4.651 ns slow (`chip_time_i[0]` to `g_bus[0].u_dec.pin_upper_less_q[63]`), +5.611 ns fast (`s_axi_wvalid_i` to `s_axi_arready_o`); worst hold slack +0.272 ns slow, +0.112 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-rt` |
 | Metal1 rules of the kit's DRC deck on the final GDS, with the decap cells | no violation | 0 markers (the deck's `metal1` table alone, without the density and extra rules) | the kit's `run_drc.py` on the GDS of `make pnr-rt`, run by hand |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 49 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr-rt`, `make equiv-synth-rt` |
 | synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls (checked over 616 cycles), `irq_o`, `sync_o` and the AXI valids and readies known (614 cycles), one write and one read served after reset | `make gate-rt` (`gate-rt-reset`) |
@@ -503,11 +503,11 @@ The five latest paths of `make synth-rt` at the slow corner:
 
 | Slack | Start | End |
 | --- | --- | --- |
-| 2.12 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[56]` |
-| 2.13 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[63]` |
-| 2.15 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[61]` |
-| 2.15 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[57]` |
-| 2.28 ns | `g_bus[1].u_dec.u_filter.lag_q[0]` | `g_bus[1].u_dec.u_grid.spread_q[8]` |
+| 1.73 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[57]` |
+| 1.77 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[63]` |
+| 1.83 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[58]` |
+| 1.84 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[56]` |
+| 2.09 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_msg.u_timer.count_q[0]` |
 
 ### Lockstep comparator
 
