@@ -11,15 +11,11 @@ FIT_LEAD = 8
 # of the moment the block may take the message
 ARM_SLACK = 64
 
-# a scheduled entry is offered to the retry engine no earlier than this many
-# clocks before its start, so a head can run ahead of it until then
-OFFER_LEAD = 64
-
-# an entry of the next frame that an early tick finds not yet offered is
-# offered at the tick, and with an offset below OFFER_LEAD its start can come
-# up to this many clocks after T0; the specification gives no figure, so this
-# is the model's allowance, and the start's lateness is taken from the pins
-TICK_OFFER_SLACK = 16
+# an entry of the current frame is accepted no earlier than this many clocks
+# before its start, so a head can run ahead of it until then; before the
+# first tick only an entry whose offset is below it is accepted. A pending end
+# waits for the engine only once a scheduled entry is this close to its start
+ACCEPT_LEAD = 64
 
 # places shared by queued entries and flushed entries whose ends have not
 # passed the retry engine
@@ -86,9 +82,10 @@ class FrameModel(Model):
         self.unasked = []
         self.frames_running = False
         self.engine_busy = []
+        self.claims = []
         self.held_ends = []
-        self.armed_at = None
-        self.ahead_base = None
+        self.accepted_ahead = None
+        self.ahead_frame_end = None
 
     # register snapshots
 
@@ -123,21 +120,8 @@ class FrameModel(Model):
         accepted = getattr(message, "accepted", None)
         if accepted is not None:
             self.engine_busy.append((accepted, message.end))
-        if getattr(message, "offered_at_tick", False):
-            self.late_from_pins(message)
+            self.claims.append((getattr(message, "claimed", accepted), message.end))
         return message
-
-    def late_from_pins(self, message):
-        """A start that the model allows a window for is late by the lateness
-        of the start the attempt was anchored on."""
-        if not message.attempts or message.lateness > 1:
-            return
-        start = message.attempts[0].start
-        if start - message.target > 1:
-            message.lateness = start - message.target
-            self.counters["late"] += 1
-            self.log(REGS.EV_LATE_START, message.index, message.descriptor.preferred_bus, 0, message.lateness,
-                     start, check_attempt=False)
 
     def next_start(self, earliest, hold=None):
         start, slack = super().next_start(earliest, hold)
@@ -331,9 +315,10 @@ class FrameModel(Model):
 
     def passes_engine(self, cause):
         """When an end decided at `cause` passes the engine, as far as the
-        messages run so far tell."""
-        for accepted, end in self.engine_busy:
-            if accepted < cause < end:
+        messages run so far tell: after the message that claims the engine
+        at `cause`."""
+        for claimed, end in self.claims:
+            if claimed < cause < end:
                 return end
         return cause
 
@@ -398,7 +383,6 @@ class FrameModel(Model):
                 return None
         self.queue.pop(0)
         self.note_length(now)
-        self.armed_at = None
         message = Message(head.index, self.descriptor_at(head.index, head.captured), False)
         message.snapshot = settings
         message.accepted = now
@@ -406,6 +390,10 @@ class FrameModel(Model):
         self.arm_slack = ARM_SLACK + owed
         self.gap_slack = (0 if self.frames_running else FIT_LEAD) + (ARM_SLACK + owed if owed else 0)
         self.run(message, now, hold)
+        if self.accepted_ahead is not None:
+            # the head took the place of the entry accepted ahead, which is
+            # accepted again once the engine is free
+            self.accepted_ahead = message.end
         self.leave(head, message)
         self.accepted_heads.append((now, message.attempts[0].start if message.attempts else message.end))
         self.capture_head(self.free)
@@ -443,12 +431,12 @@ class FrameModel(Model):
         self.last_scheduled = None
 
         # while frames wait, only a first entry of frame 0 whose offset is
-        # below the lead is offered, and at once
+        # below the lead is accepted, and at once
         free = max([enable] + [end for _, end in self.engine_busy])
         first = lists[0][0][1] if lists and lists[0] else None
-        early = first is not None and first < OFFER_LEAD
-        self.armed_at = free if early and ticks and free < ticks[0] else None
-        self.ahead_base = None
+        early = first is not None and first < ACCEPT_LEAD
+        self.accepted_ahead = free if early and ticks and free < ticks[0] else None
+        self.ahead_frame_end = None
         self.minor_count = self.settings_at(ticks[0] if ticks else enable).minor_count
         for frame in range(count):
             t0 = ticks[frame]
@@ -495,9 +483,8 @@ class FrameModel(Model):
             if limit is not None and now >= limit:
                 break
             self.deliver(now)
-            held = position < len(entries) and self.armed_at is not None and self.ahead_base is None
             waiting = aperiodic and self.queue and self.queue[0].captured is not None
-            if waiting and not held:
+            if waiting:
                 bound = entries[position][1] if position < len(entries) else settings.minor_period
                 if self.fits(self.queue[0], now, t0, bound):
                     if self.run_head(now, t0, bound) is not None:
@@ -506,10 +493,15 @@ class FrameModel(Model):
             if position < len(entries):
                 index, offset = entries[position]
                 out_of_order = previous is not None and offset < previous
-                if aperiodic and not waiting and not held and not out_of_order:
-                    offer = self.acceptance(t0, offset, False, now)
+                if aperiodic and not waiting and not out_of_order:
+                    # a head pushed before the entry is accepted, or before an
+                    # entry accepted ahead of its frame starts, can go first
+                    if self.accepted_ahead is not None:
+                        until = t0 + offset
+                    else:
+                        until = self.acceptance(t0, offset, False, now)
                     arrivals = [time for time, kind, _ in self.queue_events
-                                if kind == "push" and now < time < offer and (limit is None or time < limit)]
+                                if kind == "push" and now < time < until and (limit is None or time < limit)]
                     if arrivals:
                         self.free = min(arrivals)
                         continue
@@ -518,13 +510,14 @@ class FrameModel(Model):
                     break
                 position += 1
                 continue
-            # the next frame's first entry is armed once the list is done,
-            # but a head that fits before MINOR_PERIOD still goes ahead of it
+            # the list is done: the next entry, of the next frame, is accepted
+            # as soon as the engine is free, and a head that fits before
+            # MINOR_PERIOD still takes its place
             ahead = any(lists[number] for number in range(min(len(lists), self.minor_count)))
-            if ahead and self.armed_at is None:
-                self.armed_at = now
-            self.ahead_base = t0 + settings.minor_period
-            if aperiodic and self.queue and self.queue[0].captured is not None:
+            if ahead and self.accepted_ahead is None:
+                self.accepted_ahead = now
+            self.ahead_frame_end = t0 + settings.minor_period
+            if waiting:
                 break
             arrivals = [time for time, kind, _ in self.queue_events
                         if kind == "push" and time > now and (limit is None or time < limit)]
@@ -532,7 +525,7 @@ class FrameModel(Model):
                 break
             self.free = min(arrivals)
         if position < len(entries):
-            self.armed_at = None
+            self.accepted_ahead = None
             for index, _ in entries[position:]:
                 self.skip(index, limit, frame=frame)
             self.overran = overrun
@@ -550,6 +543,7 @@ class FrameModel(Model):
         message = Message(index, descriptor, True, frame=frame, target=target, out_of_order=out_of_order)
         message.snapshot = self.settings_at(self.walk_time)
         message.accepted = self.acceptance(t0, offset, out_of_order, now)
+        message.claimed = self.claimed(message.accepted, t0, offset, out_of_order)
         registers = self.settings
         self.settings = message.snapshot
         self.settle_unasked(earliest)
@@ -557,34 +551,39 @@ class FrameModel(Model):
         self.settings = registers
         if limit is not None and start > limit:
             return False
-        self.walk_time = message.accepted
-        offered_at_tick = self.armed_at is not None and self.ahead_base is not None \
-            and self.ahead_base + offset - OFFER_LEAD > t0
-        self.armed_at = None
+        # the entry after this one is captured once this one holds the engine
+        self.walk_time = message.claimed
+        self.accepted_ahead = None
         if out_of_order:
             self.arm_slack = ARM_SLACK
-        if offered_at_tick and t0 + TICK_OFFER_SLACK > target:
-            message.offered_at_tick = True
-            self.arm_slack = t0 + TICK_OFFER_SLACK - target
         self.run(message, earliest)
         self.last_scheduled = message
         return True
 
     def acceptance(self, t0, offset, out_of_order, now):
-        """When the engine takes a scheduled entry: once it is free, and not
-        before OFFER_LEAD ahead of its start, which for an entry of the next
-        frame counts from MINOR_PERIOD of the current one, or from the tick
-        when that comes first. An out-of-order entry, and frame 0's first while
-        frames wait when its offset is below OFFER_LEAD, are taken at once."""
-        free = now if self.armed_at is None else self.armed_at
-        if out_of_order or (self.armed_at is not None and self.ahead_base is None):
-            return free
-        if self.armed_at is None:
-            return max(free, t0 + offset - OFFER_LEAD)
-        ahead = self.ahead_base + offset - OFFER_LEAD
-        if ahead <= t0:
-            return max(free, ahead)
-        return max(free, t0, t0 + offset - OFFER_LEAD)
+        """When the engine takes a scheduled entry: an entry accepted ahead of
+        its frame (the next frame's, once the list before it is done, or frame
+        0's first while frames wait) when the engine was last free for it, an
+        out-of-order entry at once, and any other once the engine is free and
+        not before ACCEPT_LEAD ahead of its start."""
+        if self.accepted_ahead is not None:
+            return self.accepted_ahead
+        if out_of_order:
+            return now
+        return max(now, t0 + offset - ACCEPT_LEAD)
+
+    def claimed(self, accepted, t0, offset, out_of_order):
+        """From when the entry keeps an end that waits for the engine from
+        passing it: once it is accepted and within ACCEPT_LEAD of its start.
+        An entry accepted ahead of its frame counts its start from
+        MINOR_PERIOD of the frame that accepted it until its own tick comes;
+        frame 0's first, accepted while frames wait, claims the engine at
+        once."""
+        if out_of_order or self.accepted_ahead is None or self.ahead_frame_end is None:
+            return accepted
+        counted = self.ahead_frame_end + offset - ACCEPT_LEAD
+        near = counted if counted <= t0 else max(t0, t0 + offset - ACCEPT_LEAD)
+        return max(accepted, near)
 
     def run_unscheduled(self, now, until=None, aperiodic=True):
         """ENABLE clear: queued entries run as soon as they can."""
