@@ -188,6 +188,16 @@ async def check_run(scenario, pushes=(), changes=(), unasked=(), rows=(), **opti
     return model
 
 
+def check_on_time(checker, scenario, model):
+    """No LATE_START record, CNT_LATE 0 and no late start in the model."""
+    late = [(entry.index, entry.detail) for entry in scenario.log.entries if entry.code == REGS.EV_LATE_START]
+    checker.equal(late, [], "LATE_START records (index, lateness)")
+    checker.equal(scenario.counters["late"], 0, "CNT_LATE")
+    predicted = [(message.index, message.lateness) for message in model.messages
+                 if message.scheduled and message.lateness > 1]
+    checker.equal(predicted, [], "model: late starts (index, lateness)")
+
+
 def check_end_order(checker, model, entries):
     predicted = [(event.code, event.index) for event in model.expected_events() if event.code in END_CODES]
     logged = [(entry.code, entry.index) for entry in entries if entry.code in END_CODES]

@@ -3,9 +3,9 @@ from dataclasses import replace
 import cocotb
 
 from bench import start_log_reader
-from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_run, finish, good_rts,
-                    inject_status, next_scenario, open_scenario, plain, predict, random_descriptor, rng_for, run_frames,
-                    settle, span, start_deviations, verify)
+from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_on_time, check_run, finish,
+                    good_rts, inject_status, next_scenario, open_scenario, plain, predict, random_descriptor, rng_for,
+                    run_frames, settle, span, start_deviations, verify)
 from model import SKIPPED, Policy, decode_result
 from monitors import read_counters, schedule_entries
 from regs import REGS
@@ -599,8 +599,8 @@ async def enable_cleared_after_two_restarts_inside_one_message(dut):
 @cocotb.test()
 async def early_tick_before_a_short_offset(dut):
     """Each tick after the first comes 300 or 700 clocks before MINOR_PERIOD has passed, and each frame holds one
-    BC-RT at offset 0, 3, 6, 10 or 40. Every start must be within a clock of T0 + offset or logged as LATE_START
-    with its lateness; the lateness seen for each offset is reported."""
+    BC-RT at offset 0, 3, 6, 10 or 40. The next frame's entry is accepted ahead of its tick, so every start must be
+    within a clock of T0 + offset, with no LATE_START; the deviation seen for each offset is reported."""
     rng = rng_for(12)
     period = 12_000
     offsets = (0, 3, 6, 10, 40)
@@ -620,10 +620,6 @@ async def early_tick_before_a_short_offset(dut):
         await bench.wait_until(tick + 6000)
         await check_frame_status(scenario, tick, frame % len(offsets), f"frame {frame}")
     await finish(scenario)
-
-    # an early tick finds the next frame's entry not yet offered, so the model
-    # allows a start at offsets below 16 up to 16 clocks after T0 and takes
-    # the lateness from the pins
     model = await check_run(scenario)
 
     checker = scenario.checker
@@ -631,24 +627,14 @@ async def early_tick_before_a_short_offset(dut):
     entries = schedule_entries(scenario.lists, scenario.ticks, len(offsets), scenario.frames)
     deviations = start_deviations(scenario)
     checker.equal(len(deviations), len(entries), "scheduled starts")
-    late = {entry.index: [] for entry in entries}
-    for entry in scenario.log.entries:
-        if entry.code == REGS.EV_LATE_START:
-            late[entry.index].append(entry.detail)
     seen = {offset: [] for offset in offsets}
-    for frame, (entry, lateness) in enumerate(zip(entries, deviations)):
+    for frame, deviation in enumerate(deviations):
         offset = offsets[frame % len(offsets)]
-        what = f"frame {frame} offset {offset}"
-        checker.expect(lateness >= -1, f"{what}: started {-lateness} clocks early")
-        if lateness > 1:
-            recorded = lateness in late[entry.index]
-            checker.expect(recorded, f"{what}: {lateness} clocks late with LATE_START {late[entry.index]}")
-            if recorded:
-                late[entry.index].remove(lateness)
+        checker.expect(abs(deviation) <= 1, f"frame {frame} offset {offset}: started {deviation:+d} clocks from"
+                                            f" T0 + offset")
         if frame:
-            seen[offset].append(lateness)
-    checker.equal({index: details for index, details in late.items() if details}, {},
-                  "LATE_START records with no start that late")
+            seen[offset].append(deviation)
+    check_on_time(checker, scenario, model)
     for offset, values in seen.items():
-        dut._log.info(f"offset {offset}: lateness after early ticks {values}")
+        dut._log.info(f"offset {offset}: start minus T0 + offset after early ticks {values}")
     checker.check()
