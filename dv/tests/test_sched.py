@@ -1,4 +1,5 @@
 from dataclasses import replace
+from itertools import cycle
 
 import cocotb
 
@@ -6,10 +7,10 @@ from bench import start_log_reader
 from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_on_time, check_run, finish,
                     good_rts, inject_status, next_scenario, open_scenario, plain, predict, random_descriptor, rng_for,
                     run_frames, settle, span, start_deviations, verify)
-from model import SKIPPED, Policy, decode_result
+from model import SKIPPED, Descriptor, Policy, decode_result
 from monitors import read_counters, schedule_entries
 from regs import REGS
-from rt import Behaviour, Reply
+from rt import MODE_TRANSMIT_STATUS, Behaviour, Reply, mode_command
 from transfers import make_descriptor
 
 MUTE = Reply(kind="mute")
@@ -638,3 +639,71 @@ async def early_tick_before_a_short_offset(dut):
     for offset, values in seen.items():
         dut._log.info(f"offset {offset}: start minus T0 + offset after early ticks {values}")
     checker.check()
+
+
+def early_tick_cycles(first, period, groups, early):
+    """Sync cycles from `first` on, in groups of four after it: three come the
+    next of `early` clocks before MINOR_PERIOD has passed since the one before
+    and one exactly MINOR_PERIOD after it, at a place in the group that moves
+    back by one each group."""
+    amounts = cycle(early)
+    cycles = [first]
+    for group in range(groups):
+        exact = 3 - group % 4
+        for place in range(4):
+            cycles.append(cycles[-1] + period - (0 if place == exact else next(amounts)))
+    return cycles
+
+
+@cocotb.test()
+async def early_ticks_before_transmit_status_at_short_offsets(dut):
+    """MINOR_PERIOD 20000, MINOR_COUNT 4 and CTRL = ENABLE alone; each minor frame's list holds one transmit-status
+    mode code at an offset from 0 to 6, two rounds covering every offset. START_TIME lies a little ahead, and of
+    every four ticks after the first three come 64 to 8000 clocks before MINOR_PERIOD has passed and one exactly at
+    it. Every entry must start within a clock of T0 + offset, also right after an early tick, with no LATE_START,
+    against the model and at the pins."""
+    rng = rng_for(13)
+    period = 20_000
+    rounds = ((0, 3, 6, 1), (5, 2, 4, 0))
+    early = (64, 8000, 2500, 700, 6000, 150, 4000, 7999, 1200, 65, 5000, 300, 3000)
+    groups = 8
+    errors = []
+    seen = {offset: [] for minors in rounds for offset in minors}
+    bench = None
+    for number, offsets in enumerate(rounds):
+        name = f"early_ticks_before_transmit_status_{number}"
+        settings = dict(minor_period=period, minor_count=len(offsets))
+        if bench is None:
+            bench, scenario = await open_scenario(dut, name, **settings)
+        else:
+            scenario = await next_scenario(bench, name, **settings)
+        good_rts(scenario, rng)
+        for minor, offset in enumerate(offsets):
+            status = mode_command(minor + 3, 1, MODE_TRANSMIT_STATUS)
+            scenario.add(minor + 1, Descriptor(status, preferred_bus=minor & 1))
+            scenario.schedule(minor, minor + 1, offset)
+        await scenario.load()
+        now = bench.now()
+        cycles = early_tick_cycles(now + 4000, period, groups, early)
+        await begin_ticks(scenario, cycles, start_time=now + 2000)
+        await finish(scenario)
+        model = await check_run(scenario)
+
+        checker = scenario.checker
+        entries = schedule_entries(scenario.lists, scenario.ticks, len(offsets), scenario.frames)
+        deviations = start_deviations(scenario)
+        checker.equal(len(deviations), len(entries), "scheduled starts")
+        for frame, deviation in enumerate(deviations):
+            offset = offsets[frame % len(offsets)]
+            ahead = period - (scenario.ticks[frame] - scenario.ticks[frame - 1]) if frame else None
+            checker.expect(abs(deviation) <= 1, f"frame {frame} offset {offset}, tick {ahead} clocks early:"
+                                                f" started {deviation:+d} clocks from T0 + offset")
+            if ahead:
+                seen[offset].append((ahead, deviation))
+        check_on_time(checker, scenario, model)
+        errors += [f"round {number}: {error}" for error in checker.errors]
+    for offset, values in sorted(seen.items()):
+        dut._log.info(f"offset {offset}: (clocks early, start minus T0 + offset) after early ticks {values}")
+    missing = [offset for offset in range(7) if not seen.get(offset)]
+    assert not missing, f"offsets {missing} never followed an early tick"
+    assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors[:40])
