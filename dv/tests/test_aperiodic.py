@@ -1,17 +1,19 @@
 from dataclasses import replace
+from itertools import cycle
 
 import cocotb
 
 from axi import OKAY, SLVERR
 from bench import start_log_reader
 from bus import SYNC_HALF, WORD
-from frames import (END_CODES, check_end_order, check_frame_status, check_run, finish, good_rts, inject_status,
-                    line_idle, open_scenario, plain, predict, rng_for, settle, span, start_deviations, verify)
-from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
+from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_on_time, check_run, finish,
+                    good_rts, inject_status, line_idle, open_scenario, plain, predict, rng_for, settle, span,
+                    start_deviations, verify)
+from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Descriptor, Policy, decode_result
 from model_frames import ARM_SLACK, FIT_LEAD
-from monitors import read_counters
+from monitors import read_counters, schedule_entries
 from regs import REGS
-from rt import Behaviour, Reply, mode_command
+from rt import MODE_TRANSMIT_STATUS, Behaviour, Reply, mode_command
 from transfers import make_descriptor
 
 MUTE = Reply(kind="mute")
@@ -1215,4 +1217,73 @@ async def flush_swept_across_the_offer_of_the_next_head(dut):
             checker.equal(after[index]["attempts"], int(on_bus), f"{what}: descriptor {index} attempts")
     dut._log.info(f"head spared at {outcomes.count(True)} of {len(outcomes)} flush times")
     checker.expect(True in outcomes and False in outcomes, "the sweep did not cross the offer of the head")
+    checker.check()
+
+
+# heads beside a next-frame entry at a short offset
+
+SHORT_OFFSET_PERIOD = 20_000
+
+
+@cocotb.test()
+async def head_runs_while_a_short_offset_entry_waits_for_its_tick(dut):
+    """MINOR_PERIOD 20000 and MINOR_COUNT 7, minor frame m holding one transmit-status mode code at offset m. Once
+    it has ended, the next frame's entry is accepted and waits for its tick, and a mode code pushed at frame time
+    7000, 9000 or 16000 fits before MINOR_PERIOD. The head must run in its own frame, and the next frame's entry must
+    start within a clock of T0 + offset with no LATE_START, both with the next tick exactly at MINOR_PERIOD and with
+    it early, from 700 to 9900 clocks after the head's response has ended."""
+    rng = rng_for(37)
+    period = SHORT_OFFSET_PERIOD
+    offsets = range(7)
+    bench, scenario = await open_scenario(dut, "head_runs_while_a_short_offset_entry_waits_for_its_tick",
+                                          minor_period=period, minor_count=len(offsets))
+    good_rts(scenario, rng)
+    for minor, offset in enumerate(offsets):
+        status = mode_command(minor + 3, 1, MODE_TRANSMIT_STATUS)
+        scenario.add(minor + 1, Descriptor(status, preferred_bus=minor & 1))
+        scenario.schedule(minor, minor + 1, offset)
+
+    # even frames end at MINOR_PERIOD, odd ones early at the given frame time
+    frames = 2 * len(offsets) + 1
+    early_ends = cycle((11_000, 13_000, 15_500, 18_000, 19_900, 12_000, 17_000))
+    heads, cycles = [], [bench.now() + 4000]
+    for frame in range(frames - 1):
+        exact = frame % 2 == 0
+        push_at = (16_000 if frame % 4 == 0 else 9_000) if exact else 7_000
+        index = 20 + frame
+        scenario.add(index, make_descriptor(scenario, rng, "mode", 10 + frame % 20, frame & 1))
+        heads.append((frame, push_at, index))
+        cycles.append(cycles[-1] + (period if exact else next(early_ends)))
+    await scenario.load()
+    await begin_ticks(scenario, cycles, aperiodic=True, start_time=cycles[0] - 2000)
+    pusher, times = schedule_pushes(scenario, heads)
+    await pusher
+    await finish(scenario)
+    model = await check_run(scenario, pushes=times)
+
+    checker = scenario.checker
+    check_end_order(checker, model, scenario.log.entries)
+    ticks = scenario.ticks
+    for frame, push_at, index in heads:
+        t0, tick = ticks[frame], ticks[frame + 1]
+        what = f"frame {frame}, next tick at frame time {tick - t0}, head pushed at {push_at}"
+        seen = [start for _, start, item in bench.starts()
+                if item.words and item.words[0].data == scenario.descriptors[index].command1]
+        if not checker.expect(len(seen) == 1 and t0 <= seen[0] < min(tick, t0 + period),
+                              f"{what}: head starts {[start - t0 for start in seen]} from T0"):
+            continue
+        idle = line_idle(bench, tick)
+        checker.expect(seen[0] < idle < tick, f"{what}: the lines went idle at frame time {idle - t0}")
+        runs = [message for message in model.messages if message.index == index and message.attempts]
+        checker.expect(runs and runs[0].attempts[0].start < tick and runs[0].end < tick,
+                       f"model: {what}: the head must run and end in its frame")
+        dut._log.info(f"{what}: head started at frame time {seen[0] - t0}, lines idle at {idle - t0}")
+    entries = schedule_entries(scenario.lists, ticks, len(offsets), scenario.frames)
+    deviations = start_deviations(scenario)
+    checker.equal(len(deviations), len(entries), "scheduled starts")
+    for entry, deviation in zip(entries, deviations):
+        checker.expect(abs(deviation) <= 1, f"frame {entry.frame}: entry started {deviation:+d} clocks from"
+                                            f" T0 + offset")
+    dut._log.info(f"entry start minus T0 + offset by frame: {deviations}")
+    check_on_time(checker, scenario, model)
     checker.check()
