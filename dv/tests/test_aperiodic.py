@@ -7,8 +7,8 @@ from axi import OKAY, SLVERR
 from bench import start_log_reader
 from bus import SYNC_HALF, WORD
 from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_on_time, check_run, finish,
-                    good_rts, inject_status, line_idle, open_scenario, plain, predict, rng_for, settle, span,
-                    start_deviations, verify)
+                    good_rts, inject_status, line_idle, next_scenario, open_scenario, plain, predict, rng_for, settle,
+                    span, start_deviations, verify)
 from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Descriptor, Policy, decode_result
 from model_frames import ARM_SLACK, FIT_LEAD
 from monitors import read_counters, schedule_entries
@@ -1287,3 +1287,157 @@ async def head_runs_while_a_short_offset_entry_waits_for_its_tick(dut):
     dut._log.info(f"entry start minus T0 + offset by frame: {deviations}")
     check_on_time(checker, scenario, model)
     checker.check()
+
+
+# early ticks around the moment a head takes the place of the waiting entry
+
+SWEEP_PUSH_AT = 10_000
+SWEEP_RESPONSE = 500
+
+
+async def sweep_round(bench, scenario, offset, after_push):
+    """One round of the tick sweep: every minor frame holds the transmit-status
+    mode code 1 at `offset`, and in every frame the mode code 2 is pushed at
+    SWEEP_PUSH_AT. Frame 0 lasts MINOR_PERIOD, and each later frame ends the
+    next of `after_push` clocks after its push is answered. Returns (answer,
+    tick) of each of those pushes and the tick that ends its frame."""
+    host = scenario.host
+    for rt in range(31):
+        scenario.behave(rt, Behaviour(Reply(response_time=SWEEP_RESPONSE)))
+    scenario.add(1, Descriptor(mode_command(3, 1, MODE_TRANSMIT_STATUS)))
+    scenario.add(2, Descriptor(mode_command(5, 1, MODE_TRANSMIT_STATUS), preferred_bus=1))
+    for minor in range(scenario.settings.minor_count):
+        scenario.schedule(minor, 1, offset)
+    await scenario.load()
+    await scenario.program(start_time=bench.now())
+    scenario.reader = start_log_reader(bench, scenario.log)
+    await bench.enable(aperiodic=True)
+    period = scenario.settings.minor_period
+    pulses = int(bench.dut.tick_count.value)
+    ticks = [bench.now() + 3000]
+    await bench.sync(ticks[0] - 1, 1 << 31)
+
+    # the push latency, from a head in frame 0
+    issue = ticks[0] + SWEEP_PUSH_AT
+    await bench.wait_until(issue)
+    await host.reg_write(REGS.APER_PUSH, 2)
+    latency = bench.axi.last_write_time - issue
+    ticks.append(ticks[0] + period)
+    await bench.wait_until(ticks[-1] - 100)
+    await bench.sync(ticks[-1] - 1, 1 << 31)
+
+    # each sync pulse is loaded before the push, since a load in the cycle of
+    # a pulse drops it
+    trials = []
+    for clocks in after_push:
+        issue = ticks[-1] + SWEEP_PUSH_AT
+        tick = issue + latency + clocks
+        await bench.wait_until(issue - 100)
+        await bench.sync(tick - 1, 1 << 31)
+        await bench.wait_until(issue)
+        await host.reg_write(REGS.APER_PUSH, 2)
+        trials.append((bench.axi.last_write_time, tick))
+        ticks.append(tick)
+    await bench.wait_until(ticks[-1] + 16)
+    bench.sync_off()
+    pulses = int(bench.dut.tick_count.value) - pulses
+    assert pulses == len(ticks), f"{pulses} sync pulses for {len(ticks)} ticks"
+    await settle(bench)
+    await scenario.collect()
+    scenario.ticks = ticks
+    scenario.frames = len(ticks)
+    return trials
+
+
+def sweep_trials(scenario, offset, trials):
+    """For each trial: the tick minus the push answer, the head's first start
+    after the answer from T0, the entry's starts in the new frame from
+    T0 + offset, and the LATE_START records of the entry tagged in that frame
+    as (tag from T0, lateness)."""
+    starts = scenario.bench.starts()
+    commands = {descriptor.command1: index for index, descriptor in scenario.descriptors.items()}
+    found = [(start, commands.get(item.words[0].data)) for _, start, item in starts if item.words]
+    late = [(entry.tag, entry.detail) for entry in scenario.log.entries
+            if entry.code == REGS.EV_LATE_START and entry.index == 1]
+    rows = []
+    for number, (answered, tick) in enumerate(trials):
+        following = trials[number + 1][1] if number + 1 < len(trials) else tick + scenario.settings.minor_period
+        head = next((start - tick for start, index in found if index == 2 and start >= answered), None)
+        entry = [start - tick - offset for start, index in found if index == 1 and tick <= start < following]
+        records = [(tag - tick, detail) for tag, detail in late if tick <= tag < following]
+        rows.append((tick - answered, head, entry, records))
+    return rows
+
+
+async def sweep_rounds(dut, name, cases, after_push):
+    """The tick sweep for each (MINOR_COUNT, offset), each round after a
+    reset; returns the case, the scenario and the trial rows of each round."""
+    bench = None
+    rounds = []
+    for minor_count, offset in cases:
+        settings = dict(minor_period=SHORT_OFFSET_PERIOD, minor_count=minor_count)
+        round_name = f"{name}_{minor_count}_{offset}"
+        if bench is None:
+            bench, scenario = await open_scenario(dut, round_name, **settings)
+        else:
+            scenario = await next_scenario(bench, round_name, **settings)
+        trials = await sweep_round(bench, scenario, offset, after_push)
+        rounds.append((f"MINOR_COUNT {minor_count} offset {offset}", scenario, sweep_trials(scenario, offset, trials)))
+    return rounds
+
+
+@cocotb.test()
+async def early_tick_swept_across_a_head_taking_the_entrys_place(dut):
+    """MINOR_PERIOD 20000, MINOR_COUNT 2, GAP 128, TIMEOUT 896 and every RT answering 500 clocks after mid-parity.
+    Both minor frames hold one transmit-status mode code at offset 0, 3 or 6, and in each frame, with the next
+    frame's entry accepted and waiting, a mode code is pushed at frame time 10000, where it fits before MINOR_PERIOD.
+    The next tick is moved one clock a frame from 3 clocks before the push is answered to 36 clocks after. Every late
+    start of the entry must be logged as LATE_START with its lateness. For each tick the test reports where the head
+    started and the entry's start, both from T0 + offset, and the LATE_START records."""
+    after_push = range(-3, 37)
+    rounds = await sweep_rounds(dut, "early_tick_swept_across_a_head", [(2, offset) for offset in (0, 3, 6)],
+                                after_push)
+    errors = []
+    for case, scenario, rows in rounds:
+        for after, head, entry, records in rows:
+            what = f"{case}, tick {after:+d} from the push answer"
+            dut._log.info(f"{what}: head start from T0 {head}, entry start minus T0 + offset {entry},"
+                          f" LATE_START (tag from T0, lateness) {records}")
+            late = [lateness for lateness in entry if lateness > 1]
+            if late and [detail for _, detail in records] != late:
+                errors.append(f"{what}: entry {late} clocks late, LATE_START records {records}")
+        if scenario.counters["late"] < sum(1 for row in rows for lateness in row[2] if lateness > 1):
+            errors.append(f"{case}: CNT_LATE {scenario.counters['late']} below the late starts seen")
+        lateness = sorted({value for row in rows for value in row[2] if value > 1})
+        dut._log.info(f"{case}: lateness seen {lateness}")
+    assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors[:40])
+
+
+@cocotb.test()
+async def entry_ends_once_with_the_tick_just_after_a_head_is_pushed(dut):
+    """The stimulus of early_tick_swept_across_a_head_taking_the_entrys_place with the tick from 0 to 12 clocks
+    after the push is answered, with MINOR_COUNT 2 and with MINOR_COUNT 1, where a head pushed before the tick and
+    not yet accepted ends as FIT_TIMEOUT at it. Every frame's entry must either start once or end as SKIPPED, so its
+    end count moves once a frame."""
+    cases = [(minor_count, offset) for minor_count in (2, 1) for offset in (0, 3, 6)]
+    rounds = await sweep_rounds(dut, "entry_ends_once_with_the_tick_just_after", cases, range(13))
+    errors = []
+    for case, scenario, rows in rounds:
+        ends = (decode_result(scenario.last_rows[1])["end_count"]
+                - decode_result(scenario.first_rows[1])["end_count"]) & 0xFF
+        skipped = [entry for entry in scenario.log.entries
+                   if entry.code == REGS.EV_END_SKIPPED and entry.index == 1]
+        started = sum(1 for _, start, item in scenario.bench.starts()
+                      if item.words and item.words[0].data == scenario.descriptors[1].command1)
+        if ends != scenario.frames or started + len(skipped) != scenario.frames:
+            errors.append(f"{case}: {scenario.frames} frames, {ends} ends, {started} starts and"
+                          f" {len(skipped)} END_SKIPPED records of the entry")
+        timeouts = [entry for entry in scenario.log.entries if entry.code == REGS.EV_END_FAILED and entry.index == 2
+                    and entry.detail & 0xF == FIT_TIMEOUT]
+        if case.startswith("MINOR_COUNT 1") and not timeouts:
+            errors.append(f"{case}: no head ended as FIT_TIMEOUT at a tick")
+        for after, head, entry, records in rows:
+            if len(entry) != 1:
+                errors.append(f"{case}, tick {after:+d} from the push answer: entry starts {entry},"
+                              f" head start from T0 {head}")
+    assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors[:40])
