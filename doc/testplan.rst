@@ -244,11 +244,17 @@ Frame scheduler
      - ``test_sched.enable_cleared_after_two_restarts_inside_one_message``
      - ``end_cg.scheduled.skipped``, ``c_frames_begin``
    * - a tick 300 or 700 clocks before ``MINOR_PERIOD`` with the next
-       frame's first entry at offset 0 to 40: the entry is accepted at the
-       tick, starts at ``T0 + 7`` at the earliest and logs ``LATE_START``
-       with its lateness
+       frame's first entry at offset 0 to 40: the entry is accepted before
+       the tick and starts within one clock of ``T0 + offset``, with no
+       ``LATE_START``
      - ``test_sched.early_tick_before_a_short_offset``
-     - ``event_cg.code.late_start``
+     - ``c_next_frame_entry``
+   * - ``MINOR_PERIOD`` 20,000 and ``MINOR_COUNT`` 4, one transmit-status
+       mode code a frame at offset 0 to 6, and three ticks in four 64 to
+       8,000 clocks before ``MINOR_PERIOD``: every start within one clock of
+       ``T0 + offset``, with no ``LATE_START``
+     - ``test_sched.early_ticks_before_transmit_status_at_short_offsets``
+     - ``c_next_frame_entry``, ``c_offset_zero_start``
    * - the first tick swept across the ``ENABLE`` write
      - ``test_closure.first_tick_swept_across_the_enable_write``
      - ``c_frames_begin``
@@ -354,6 +360,19 @@ Aperiodic messages
        accepted (``STATUS.MESSAGE`` 0) until 64 clocks before its start
      - ``test_aperiodic.heads_fit_before_frame_zeros_only_entry``
      - ``c_aperiodic_in_frame``
+   * - a head that fits before ``MINOR_PERIOD`` runs in its frame while the
+       next frame's entry at offset 0 to 6 waits, and that entry starts
+       within one clock of ``T0 + offset``, with the tick at
+       ``MINOR_PERIOD`` or early after the head has ended
+     - ``test_aperiodic.head_runs_while_a_short_offset_entry_waits_for_its_tick``
+     - ``c_aperiodic_in_frame``, ``c_next_frame_entry``
+   * - an early tick swept clock by clock across a head taking the place of
+       the waiting entry: every late start is logged with its lateness, and
+       every entry ends once, also when the head times out at the tick
+     - ``test_aperiodic.early_tick_swept_across_a_head_taking_the_entrys_place``,
+       ``test_aperiodic.entry_ends_once_with_the_tick_just_after_a_head_is_pushed``
+     - ``event_cg.code.late_start``, ``c_tick_mid_message``,
+       ``end_cg.aperiodic.fit_timeout``
 
 Host access and message RAM
 ---------------------------
