@@ -85,8 +85,10 @@ transmission while a response is arriving, that is, when the first edge of a
 response reached the pins at least the decoder's input latency (6 clocks)
 before the start, on an idle line or no later than 178 clocks after the onset
 of the activity it follows. A response that begins later on a line that has
-stayed active holds the start from its sync confirmation. The block never
-cuts its own transmission, except by the fail-safe.
+stayed active holds the start from its sync confirmation. A response is
+arriving until the decoder ends it, at the latest at the length limit that
+"Receiver" gives. The block never cuts its own transmission, except by the
+fail-safe.
 
 Receiver
 ~~~~~~~~
@@ -111,10 +113,10 @@ A received word is invalid if it has a Manchester error, a parity error or
 the wrong bit count. Words are contiguous when each sync begins where the
 previous word's parity ends. A response ends when the line goes idle after a
 parity bit. No legal response is longer than a status word and 32 data words,
-so when the line is still active 42,272 clocks after ``S`` of the sync that
-began a response, the decoder ends the response at once. It delivers a word
-in progress with a bit-count error and no End, and ignores the line until it
-goes idle.
+so the decoder ends a response whose line is still active 42,271 clocks after
+``S`` of the sync that began it, and ignores the line until it goes idle. A
+word begun after the last word delivered, also one whose sync is still being
+decided, is then delivered with a bit-count error and no End.
 
 Starts and holds
 ~~~~~~~~~~~~~~~~
@@ -148,9 +150,10 @@ clocks after its first edge. The longest hold by activity that confirms no
 sync therefore ends about 391 clocks after its onset.
 
 Once a valid sync is confirmed, the start is held until that response ends,
-19 clocks after the line goes idle or when the decoder ends a response that
-is too long, and never before ``End + 2`` of its last word, the cycle in which that End reaches the gap timers. The second bound is
-the later one when the line goes idle inside the last word. After an RT-RT
+19 clocks after the line goes idle or, for a response that is too long,
+42,271 clocks after its first ``S``, and never before ``End + 2`` of its
+last word, the cycle in which that End reaches the gap timers. The second
+bound is the later one when the line goes idle inside the last word. After an RT-RT
 attempt, a status from its transmitting RT that no window accepted also holds
 the start through the receiving RT's window that follows it, as "Outcome of
 one attempt" states. A start whose gap release falls in a hold is therefore
@@ -464,25 +467,25 @@ checked for lateness.
 
 The retry engine accepts an entry of the current frame no earlier than 64
 clocks before its start, so an aperiodic head that fits ahead of it can run
-first. An entry of the next frame is accepted as soon as the engine is free,
-because the tick that begins its frame can come at any time. Until such an
-entry starts, an aperiodic head that fits before it takes its place: the
-entry is withdrawn with no end and is accepted again once the engine is
-free. Before
-the first tick only an entry whose offset is below 64 is accepted, and an
-out-of-order entry is accepted as soon as the engine is free. An entry that
-has not been accepted does not hold the retry engine and is not counted by
-``STATUS.MESSAGE``. The message's first bus and its
-ping-pong transmit swap are decided two clocks after acceptance, from the
-demoted bitmap and ``swap_toggle`` in that cycle, so a swap toggle or
-``HEALTH_RESTORE`` written later applies from the next instance.
+first. Because the tick that begins the next frame can come at any time, an
+entry of that frame (of frame 0 before the first tick) whose offset is below
+64 is accepted as soon as the engine is free, and one with a larger offset
+only after the tick. Until such an early entry starts, an aperiodic head
+that fits before it takes its place: the entry is withdrawn with no end and
+is accepted again once the engine is free. An out-of-order entry is accepted
+as soon as the engine is free. An entry that has not been accepted does not
+hold the retry engine and is not counted by ``STATUS.MESSAGE``. The
+message's first bus and its ping-pong transmit swap are decided two clocks
+after acceptance, from the demoted bitmap and ``swap_toggle`` in that cycle,
+so a swap toggle or ``HEALTH_RESTORE`` written later applies from the next
+instance.
 
 At a tick, every entry of the previous frame that has not started (including
 one accepted and waiting) is withdrawn and ends once as ``SKIPPED``. When any
-entry was withdrawn, or a message of the previous frame is still in progress,
-the tick also logs ``FRAME_OVERRUN`` with the index of the frame that
-overran. For this a message is in progress up to the cycle 25 clocks after
-its last response's line goes idle, or up to ``D + 87`` when nothing
+entry was withdrawn, or a message, scheduled or aperiodic and begun in that
+frame or earlier, is still in progress, the tick also logs ``FRAME_OVERRUN``
+with the index of the frame that overran. For this a message is in progress
+up to the cycle 25 clocks after its last response's line goes idle, or up to ``D + 87`` when nothing
 answered, so a ``sync_i`` pulse in that cycle still logs the overrun. A
 message in progress is never cut. Entries of the new frame whose
 offsets pass meanwhile start late.
@@ -492,7 +495,9 @@ retries, withdraws the rest of the current frame as ``SKIPPED`` and stops
 the frames. The current frame is the one the last tick began, also when
 that tick started the frames again while a message of the stopped frames
 was still in progress. An entry of the next frame already captured ahead is
-dropped without an end, because its frame never begins. The frame registers change effect at the next tick. Descriptor,
+dropped without an end, because its frame never begins, unless it was
+accepted early with a descriptor error, which ends it as ``DESC_ERROR`` at
+once. The frame registers change effect at the next tick. Descriptor,
 policy and timing changes apply from the next capture.
 
 Capture and worst-case duration
@@ -528,8 +533,9 @@ starts, and is withdrawn back to the head of the queue, with no end, if it
 no longer fits. While frames run, a head whose ``duration + GAP`` exceeds
 ``MINOR_PERIOD`` ends at once as ``NEVER_FITS``. A head that has not fitted
 for ``MINOR_COUNT`` ticks ends as ``FIT_TIMEOUT``, so the entries behind it
-can run. The ticks are counted from the head's capture, and only those at
-which frames already run and ``APER_ENABLE`` is set count, so the tick that
+can run. The ticks are counted from the head's capture, or from its last
+acceptance when a hold has returned it to the queue, and only those at which
+frames already run and ``APER_ENABLE`` is set count, so the tick that
 begins frame 0 does not. A head that ends as ``NEVER_FITS`` or
 ``FIT_TIMEOUT`` has ended even while its end record waits for the retry
 engine. A later flush or a change of ``CTRL`` does not change its outcome,
@@ -584,9 +590,10 @@ so every entry the host sees is complete. The host consumes entries by
 writing ``LOG_RD_INDEX``. An event is recorded within 256 clocks of its
 cause unless earlier events are still being written. Every end passes
 through the retry engine, which holds one message at a time. The end of an
-entry withdrawn at a tick, and the immediate end of an aperiodic head
-(``NEVER_FITS``, ``FIT_TIMEOUT``, a flush), waits until the retry engine is
-free with no scheduled entry within 64 clocks of its start. Under a late schedule that can be after
+entry withdrawn at a tick waits until the retry engine is free. The
+immediate end of an aperiodic head (``NEVER_FITS``, ``FIT_TIMEOUT``) or of a
+flushed entry also waits, while frames run, until ``E + 64 <= L`` holds with
+the terms of "Aperiodic messages". Under a late schedule that can be after
 several messages, and a ``NEVER_FITS`` head keeps its queue place until
 then.
 
@@ -750,6 +757,11 @@ tick and acceptance of the next frame's entry  an entry accepted before its tick
 ``FLUSH`` and a hold that returns the head     a flush before the head is back in the queue
                                                spares it, and the flushed ends follow its end
 host write to the row of a captured message    the captured message is not affected
+``CTRL`` write and the capture of a head       a head that reaches the head of the queue
+                                               less than its capture and duration time (8
+                                               clocks, longer while the RAM is busy) before
+                                               the write takes effect may be judged under
+                                               either setting
 ============================================== ==================================================
 
 Reset

@@ -145,6 +145,21 @@ Retry and bus choice
        ``GAP`` after that word's End
      - ``test_corners.start_held_by_a_status_behind_short_pulses``
      - ``event_cg.code.late_response``
+   * - a command sync and one data bit on bus B, then the line held high or
+       low for 80,000 to 120,000 clocks or to the end of the test, and a
+       message forced on bus A pushed 1,500 clocks after the sync begins.
+       The start on bus A comes at ``S + 42,272`` of that sync, when the
+       decoder ends the response, and a message queued behind it starts
+       ``GAP`` after its status
+     - ``test_corners.start_after_a_response_cut_at_its_length_limit``,
+       ``test_corners.starts_beside_a_transmitter_that_fails_on``
+     - ``event_cg.code.late_response``, ``c_aperiodic_frames_stopped``
+   * - the same held line on bus B with a message that prefers bus B and
+       retries once on the alternate bus. The first attempt starts on bus B
+       at ``S + 42,272`` and goes unanswered, and the retry on bus A starts
+       within one clock of ``D + GAP`` and completes
+     - ``test_retry.retry_on_bus_a_after_a_response_cut_on_bus_b``
+     - ``bus_cg.retry_switch``, ``bus_cg.retry_cause``
    * - a status or last data word cut 0 to 16 bits after its sync, retried
        or with a message queued behind, at ``GAP`` of 200, 600 and 1000. The
        next start is at ``S + 1184 + GAP`` and never less than ``GAP`` after
@@ -510,6 +525,27 @@ pulses run into to be held from the first pulse until its response ends.
 ``test_dec.noise_bursts`` drives bursts of up to 40 pulses, many of which
 last past the decision time, and ``test_dec.noise_into_response`` runs such
 bursts into a sync that begins within the decision time or after it.
+
+The response limit of 42,272 clocks from ``S`` of the first sync is covered
+by ``test_dec_limit``, which ``make test-dec`` runs with the other decoder
+modules. The cases ``longest_response_RATE_PATTERN`` send four responses of
+a status word and 32 data words in each plain pattern at exactly ±120 ns,
+at the nominal rate and from a sender 0.1 % fast and slow (``nominal``,
+``sender_fast``, ``sender_slow``). Every word must be valid and receiving
+must end 19 clocks after idle, before the limit. In
+``test_dec_limit.response_past_the_limit`` valid contiguous words run past
+the 33rd, and in ``test_dec_limit.word_in_progress_at_the_limit`` eleven
+bits after the tenth word move the limit into the data bits of the 33rd,
+which must be handed over with a bit-count error and no End.
+``test_dec_limit.stuck_line_after_one_bit`` follows a sync and one data bit
+with a line stuck high or low for 80,000 to 120,000 clocks, and
+``test_dec_limit.stuck_line_never_idle`` with one that is still stuck when
+the test ends. In all of these, receiving and the hold must end at the limit
+within one clock, and no sync, word or hold may follow until the line goes
+idle, after which the next response must decode.
+``test_dec_limit.word_into_stuck_line`` requires a bit-count error on a valid
+word that a stuck line follows with no idle, both when the line goes idle
+after 100 to 3,000 clocks and after 33 words stuck past the limit.
 
 Testbench event rule
 --------------------
