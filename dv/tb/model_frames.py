@@ -12,9 +12,10 @@ FIT_LEAD = 8
 ARM_SLACK = 64
 
 # an entry of the current frame is accepted no earlier than this many clocks
-# before its start, so a head can run ahead of it until then; before the
-# first tick only an entry whose offset is below it is accepted. A pending end
-# waits for the engine only once a scheduled entry is this close to its start
+# before its start, so a head can run ahead of it until then; an entry of the
+# next frame whose offset is below it is accepted as soon as the engine is
+# free. While frames run, an end record without bus activity passes the
+# engine only while it fits this many clocks ahead of the next fixed start
 ACCEPT_LEAD = 64
 
 # places shared by queued entries and flushed entries whose ends have not
@@ -510,11 +511,12 @@ class FrameModel(Model):
                     break
                 position += 1
                 continue
-            # the list is done: the next entry, of the next frame, is accepted
-            # as soon as the engine is free, and a head that fits before
-            # MINOR_PERIOD still takes its place
-            ahead = any(lists[number] for number in range(min(len(lists), self.minor_count)))
-            if ahead and self.accepted_ahead is None:
+            # the list is done: the next frame's first entry is accepted as
+            # soon as the engine is free when its offset is short, and a head
+            # that fits before MINOR_PERIOD still takes its place
+            following = (frame + 1) % settings.minor_count
+            entry = lists[following][0] if following < len(lists) and lists[following] else None
+            if entry is not None and entry[1] < ACCEPT_LEAD and self.accepted_ahead is None:
                 self.accepted_ahead = now
             self.ahead_frame_end = t0 + settings.minor_period
             if waiting:
@@ -543,16 +545,16 @@ class FrameModel(Model):
         message = Message(index, descriptor, True, frame=frame, target=target, out_of_order=out_of_order)
         message.snapshot = self.settings_at(self.walk_time)
         message.accepted = self.acceptance(t0, offset, out_of_order, now)
-        message.claimed = self.claimed(message.accepted, t0, offset, out_of_order)
         registers = self.settings
         self.settings = message.snapshot
+        message.claimed = self.claimed(message.accepted, t0, offset, out_of_order, now)
         self.settle_unasked(earliest)
         start, _ = super().next_start(earliest, self.hold_at(max(earliest, self.release())))
         self.settings = registers
         if limit is not None and start > limit:
             return False
         # the entry after this one is captured once this one holds the engine
-        self.walk_time = message.claimed
+        self.walk_time = max(message.accepted, message.claimed)
         self.accepted_ahead = None
         if out_of_order:
             self.arm_slack = ARM_SLACK
@@ -572,18 +574,24 @@ class FrameModel(Model):
             return now
         return max(now, t0 + offset - ACCEPT_LEAD)
 
-    def claimed(self, accepted, t0, offset, out_of_order):
-        """From when the entry keeps an end that waits for the engine from
-        passing it: once it is accepted and within ACCEPT_LEAD of its start.
-        An entry accepted ahead of its frame counts its start from
-        MINOR_PERIOD of the frame that accepted it until its own tick comes;
-        frame 0's first, accepted while frames wait, claims the engine at
-        once."""
-        if out_of_order or self.accepted_ahead is None or self.ahead_frame_end is None:
+    def claimed(self, accepted, t0, offset, out_of_order, now):
+        """From when the entry keeps an end record without bus activity from
+        passing the engine. While frames run such a record passes only while
+        E + ACCEPT_LEAD <= L, so an entry of the frame blocks it from
+        ACCEPT_LEAD + FIT_LEAD before its start, or from the end of the message
+        before it when that message's gap release leaves no such room. An
+        entry accepted ahead of its tick blocks it from the same lead before
+        MINOR_PERIOD of the frame that accepted it, or from its tick when that
+        comes first; frame 0's first, accepted while frames wait, at once."""
+        if out_of_order or (self.accepted_ahead is not None and self.ahead_frame_end is None):
             return accepted
-        counted = self.ahead_frame_end + offset - ACCEPT_LEAD
-        near = counted if counted <= t0 else max(t0, t0 + offset - ACCEPT_LEAD)
-        return max(accepted, near)
+        lead = ACCEPT_LEAD + FIT_LEAD
+        if self.accepted_ahead is not None:
+            return max(accepted, min(self.ahead_frame_end - lead, t0))
+        target = t0 + offset
+        if self.release() + ACCEPT_LEAD > target:
+            return min(now, target - lead)
+        return target - lead
 
     def run_unscheduled(self, now, until=None, aperiodic=True):
         """ENABLE clear: queued entries run as soon as they can."""
