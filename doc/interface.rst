@@ -459,7 +459,11 @@ word: bits 23:0 are the offset from ``T0`` in clocks and bits 31:24 the
 descriptor index. Entries must be in non-decreasing offset order.
 
 A scheduled message starts at ``T0 + offset`` exactly when nothing delays it
-(a message in progress, the gap, a hold, or a retry). A start more than one
+(a message in progress, the gap, a hold, or a retry). A tick that comes earlier
+than ``MINOR_PERIOD`` can also meet an aperiodic message that has taken the
+place of a waiting entry (see below). When that message is 6 clocks or less
+from its start, it runs and delays the entry like a message in progress.
+Otherwise it is withdrawn, and the entry starts up to 9 clocks late. A start more than one
 clock after ``T0 + offset`` is late and is logged as ``LATE_START`` with the
 lateness. An entry whose offset is below the previous entry's is logged as
 ``OUT_OF_ORDER`` and started as soon as allowed, and its start is not
@@ -530,11 +534,12 @@ start in the frame, or ``MINOR_PERIOD`` when the frame has none left. The
 sum is computed in 26 bits without wrap-around. An armed aperiodic message
 whose start is delayed by a hold is checked again in every cycle before it
 starts, and is withdrawn back to the head of the queue, with no end, if it
-no longer fits. While frames run, a head whose ``duration + GAP`` exceeds
+no longer fits. One that has not started at a tick is withdrawn the same way,
+because the tick ends the frame that it was fitted to. While frames run, a head whose ``duration + GAP`` exceeds
 ``MINOR_PERIOD`` ends at once as ``NEVER_FITS``. A head that has not fitted
 for ``MINOR_COUNT`` ticks ends as ``FIT_TIMEOUT``, so the entries behind it
 can run. The ticks are counted from the head's capture, or from its last
-acceptance when a hold has returned it to the queue, and only those at which
+acceptance when a hold or a tick has returned it to the queue, and only those at which
 frames already run and ``APER_ENABLE`` is set count, so the tick that
 begins frame 0 does not. A head that ends as ``NEVER_FITS`` or
 ``FIT_TIMEOUT`` has ended even while its end record waits for the retry

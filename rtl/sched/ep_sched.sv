@@ -418,7 +418,8 @@ module ep_sched
         if (flight_aperiodic_q) begin
           if (head_flushed) begin
             withdraw_d = 1'b1;
-          end else if (running && (hold_i || flight_first_q) && !head_fits) begin
+          end else if (running && (tick || ((hold_i || flight_first_q) && !head_fits))) begin
+            // a tick, which may come early, ends the frame the head was fitted to
             withdraw_d = 1'b1;
             requeue_d  = 1'b1;
           end

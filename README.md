@@ -563,6 +563,7 @@ unless a row says otherwise.
 | The exclusions of retry, sequencer and lookahead points added with the closure tests rest on reading the RTL | no formal proof was run for them |
 | Mutants 21 and 32 are waived, not proved | their equivalence proofs on the whole sequencer (25 minutes) and the whole decoder (15 minutes) did not finish |
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or accepted ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
+| A tick that comes earlier than `MINOR_PERIOD` in the 13 clocks in which an aperiodic head takes the place of a waiting next-frame entry makes that entry late: by up to 9 clocks when the head is withdrawn, and by the whole head message when the head was 6 clocks or less from its start (measured in `test_aperiodic.early_tick_swept_across_a_head_taking_the_entrys_place`, each late start logged as `LATE_START`) | the retry engine holds one message at a time, and an armed start that close to the pins is not withdrawn; the specification states both bounds |
 | The reference model counts a scheduled message as in progress for `FRAME_OVERRUN` only up to its last word's End or `D`, while the block counts it up to 25 clocks after its last response's line goes idle, or to `D + 87` (measured by sweeping a tick clock by clock, the specification states it) | no test places a tick in that window, so the model was not changed |
 | A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time, and by up to about 391 clocks while the line stays active past it | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
 | The log writer's row contents are proved only to 18 clocks from reset | k-induction does not close over the writer's event queue |
