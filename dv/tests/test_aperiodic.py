@@ -1295,7 +1295,7 @@ SWEEP_PUSH_AT = 10_000
 SWEEP_RESPONSE = 500
 
 
-async def sweep_round(bench, scenario, offset, after_push):
+async def sweep_round(bench, scenario, offset, after_push, push_at=SWEEP_PUSH_AT):
     """One round of the tick sweep: every minor frame holds the transmit-status
     mode code 1 at `offset`, and in every frame the mode code 2 is pushed at
     SWEEP_PUSH_AT. Frame 0 lasts MINOR_PERIOD, and each later frame ends the
@@ -1318,7 +1318,7 @@ async def sweep_round(bench, scenario, offset, after_push):
     await bench.sync(ticks[0] - 1, 1 << 31)
 
     # the push latency, from a head in frame 0
-    issue = ticks[0] + SWEEP_PUSH_AT
+    issue = ticks[0] + push_at
     await bench.wait_until(issue)
     await host.reg_write(REGS.APER_PUSH, 2)
     latency = bench.axi.last_write_time - issue
@@ -1330,7 +1330,7 @@ async def sweep_round(bench, scenario, offset, after_push):
     # a pulse drops it
     trials = []
     for clocks in after_push:
-        issue = ticks[-1] + SWEEP_PUSH_AT
+        issue = ticks[-1] + push_at
         tick = issue + latency + clocks
         await bench.wait_until(issue - 100)
         await bench.sync(tick - 1, 1 << 31)
@@ -1441,3 +1441,32 @@ async def entry_ends_once_with_the_tick_just_after_a_head_is_pushed(dut):
                 errors.append(f"{case}, tick {after:+d} from the push answer: entry starts {entry},"
                               f" head start from T0 {head}")
     assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors[:40])
+
+
+@cocotb.test()
+async def early_tick_while_an_accepted_head_waits_out_the_gap(dut):
+    """The stimulus of early_tick_swept_across_a_head_taking_the_entrys_place with GAP 4000 and the head pushed at
+    frame time 3600, so it is accepted at once and waits out the gap after the entry's status. The next tick comes
+    1000 to 2500 clocks after the push is answered, inside that gap, in one round each. The head must go back to the
+    queue at the tick, so the new frame's entry starts at the gap release and the head only after it."""
+    gap = 4000
+    errors = []
+    bench = None
+    for offset, after in ((0, 1000), (6, 1000), (0, 1700), (6, 2500)):
+        name = f"early_tick_while_an_accepted_head_waits_{offset}_{after}"
+        settings = dict(minor_period=SHORT_OFFSET_PERIOD, minor_count=2, gap=gap)
+        if bench is None:
+            bench, scenario = await open_scenario(dut, name, **settings)
+        else:
+            scenario = await next_scenario(bench, name, **settings)
+        trials = await sweep_round(bench, scenario, offset, (after,), push_at=3600)
+        for after, head, entry, records in sweep_trials(scenario, offset, trials):
+            what = f"offset {offset}, tick {after:+d} from the push answer"
+            dut._log.info(f"{what}: head start from T0 {head}, entry start minus T0 + offset {entry},"
+                          f" LATE_START (tag from T0, lateness) {records}")
+            if len(entry) != 1 or head is None or not 0 <= entry[0] < gap or head <= entry[0] + offset:
+                errors.append(f"{what}: entry {entry} after T0 + offset, head at T0 + {head}")
+            late = [lateness for lateness in entry if lateness > 1]
+            if late and [detail for _, detail in records] != late:
+                errors.append(f"{what}: entry {late} clocks late, LATE_START records {records}")
+    assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors)
