@@ -242,6 +242,13 @@ Frame scheduler
        ``test_closure.enable_clear_swept_across_the_offer_of_the_next_frame``,
        ``test_closure.enable_clear_swept_across_an_empty_frame_tick``
      - ``c_next_frame_entry``
+   * - ``ENABLE`` cleared late in a frame whose next frame begins with an
+       entry that has a descriptor error. At offset 30 the entry was
+       accepted early and ended as ``DESC_ERROR`` right after the last
+       entry of the frame, and at offset 3000 it is dropped. No end follows
+       the clear
+     - ``test_sched.enable_clear_with_a_descriptor_error_captured_ahead``
+     - ``end_cg.scheduled.desc_error``, ``c_next_frame_entry``
    * - ``ENABLE`` cleared and set again while a message runs with entries of
        its frame behind it
      - ``test_closure.enable_cleared_and_set_again_while_a_message_runs``
@@ -369,6 +376,21 @@ Aperiodic messages
        accepted (``STATUS.MESSAGE`` 0) until 64 clocks before its start
      - ``test_aperiodic.heads_fit_before_frame_zeros_only_entry``
      - ``c_aperiodic_in_frame``
+   * - a head that can never fit pushed, or a head that does not fit
+       flushed, 68 to 8 clocks before an on-time tick, one clock position a
+       frame, while the next frame's entry at offset 0 waits accepted. The
+       entry starts at ``T0`` within a clock with no ``LATE_START``, and the
+       ``NEVER_FITS`` or ``SKIPPED`` end is recorded right after that
+       entry's end, since ``E + 64 <= L`` fails until then
+     - ``test_aperiodic.never_fits_heads_pushed_just_before_each_tick``,
+       ``test_aperiodic.heads_flushed_just_before_each_tick``
+     - ``end_cg.aperiodic.never_fits``, ``end_cg.aperiodic.skipped``,
+       ``c_offset_zero_start``
+   * - an out-of-order entry of the next frame, accepted early behind an
+       entry that ends as ``DESC_ERROR``, yields to a head in every frame and
+       logs one ``OUT_OF_ORDER`` record for each instance
+     - ``test_aperiodic.out_of_order_entry_logged_once_when_it_yields``
+     - ``event_cg.code.out_of_order``, ``c_withdraw_to_queue``
 
 Host access and message RAM
 ---------------------------

@@ -5,9 +5,10 @@ import cocotb
 from axi import OKAY, SLVERR
 from bench import start_log_reader
 from bus import SYNC_HALF, WORD
-from frames import (END_CODES, check_end_order, check_frame_status, check_run, finish, good_rts, inject_status,
-                    line_idle, open_scenario, plain, predict, rng_for, settle, span, start_deviations, verify)
-from model import FIT_TIMEOUT, NEVER_FITS, SKIPPED, Policy, decode_result
+from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_run, end_count, finish,
+                    good_rts, inject_status, line_idle, open_scenario, plain, predict, rng_for, settle, span,
+                    start_deviations, verify)
+from model import DESC_ERROR, FIT_TIMEOUT, LOG_LATENCY, NEVER_FITS, SKIPPED, Policy, decode_result
 from model_frames import ARM_SLACK, FIT_LEAD
 from monitors import read_counters
 from regs import REGS
@@ -619,6 +620,159 @@ async def heads_fit_before_frame_zeros_only_entry(dut):
     deviations = start_deviations(scenario)
     checker.equal(len(deviations), 2, "fixed starts")
     checker.expect(max(map(abs, deviations)) <= 1, f"fixed starts {deviations} off T0 + offset")
+    checker.check()
+
+
+# ends and heads beside an entry accepted early
+
+# clocks from the start of a host write to its answer, with no read pending
+WRITE_CLOCKS = 2
+TICK_LEADS = tuple(range(68, 6, -2))
+EARLY_PERIOD = 20_000
+
+
+def row_ends(scenario, index):
+    return (end_count(scenario.last_rows[index]) - end_count(scenario.first_rows[index])) & 0xFF
+
+
+async def end_just_before_each_tick(dut, name, seed, flush):
+    """MINOR_COUNT 1 and one BC-RT at offset 0, which is accepted as soon as the previous frame's instance has
+    ended. In frame k an aperiodic end is caused TICK_LEADS[k] clocks before the next tick, which comes on time:
+    a push of a head that can never fit, or a flush of a head pushed 1000 clocks before the tick, too late to
+    fit. E + 64 <= L fails until that tick, so the end record must follow the next frame's entry, which must
+    start at T0 within a clock with no LATE_START."""
+    rng = rng_for(seed)
+    bench, scenario = await open_scenario(dut, name, minor_period=EARLY_PERIOD, minor_count=1, gap=200, timeout=900)
+    good_rts(scenario, rng)
+    entry, head = 1, 2
+    scenario.add(entry, plain(scenario, 3, 1, log_success=True))
+    if flush:
+        scenario.add(head, plain(scenario, 4, 1, bus=1))
+    else:
+        scenario.add(head, make_descriptor(scenario, rng, "rt_bc", 4, 0, words=32))
+        assert span(scenario, scenario.descriptors[head]) + scenario.settings.gap > EARLY_PERIOD
+    scenario.schedule(0, entry, 0)
+    await scenario.load()
+    first = bench.now() + 3000
+    frames = len(TICK_LEADS) + 2
+    await begin_ticks(scenario, [first + k * EARLY_PERIOD for k in range(frames)], aperiodic=True, reader=False)
+    ticks = scenario.ticks
+    host = scenario.host
+    checker = scenario.checker
+
+    # the log is read only once the frames are over, because a read in
+    # progress delays a write's answer past its clock
+    scenario.reader = start_log_reader(bench, scenario.log, period=EARLY_PERIOD * (frames + 2))
+    for frame, lead in enumerate(TICK_LEADS):
+        tick = ticks[frame + 1]
+        if flush:
+            await bench.wait_until(tick - 1000)
+            await host.reg_write(REGS.APER_PUSH, head)
+        await bench.wait_until(tick - lead - WRITE_CLOCKS)
+        if flush:
+            await host.reg_write(REGS.COMMAND, REGS.COMMAND_FLUSH)
+        else:
+            await host.reg_write(REGS.APER_PUSH, head)
+        checker.equal(tick - bench.axi.last_write_time, lead, f"frame {frame}: clocks from the write to the tick")
+    await finish(scenario)
+    await scenario.collect()
+
+    deviations = start_deviations(scenario)
+    checker.equal(len(deviations), len(ticks), "entry starts")
+    checker.expect(max(map(abs, deviations)) <= 1, f"entry starts {deviations} off T0")
+    late = [item.detail for item in scenario.log.entries if item.code == REGS.EV_LATE_START]
+    checker.equal(late, [], "LATE_START records")
+    checker.equal(scenario.counters["late"], 0, "CNT_LATE")
+    checker.equal(bus_order(scenario), [entry] * len(ticks), "descriptors on the bus")
+
+    outcome, code = (SKIPPED, REGS.EV_END_SKIPPED) if flush else (NEVER_FITS, REGS.EV_END_FAILED)
+    records = [(item.index, item.code) for item in scenario.log.entries if item.code in END_CODES]
+    expected = [(entry, REGS.EV_END_COMPLETED)] + [(entry, REGS.EV_END_COMPLETED), (head, code)] * len(TICK_LEADS)
+    expected += [(entry, REGS.EV_END_COMPLETED)]
+    checker.equal(records, expected, "end records in order")
+    completions = [item.tag for item in scenario.log.entries
+                   if item.code == REGS.EV_END_COMPLETED and item.index == entry]
+    heads = [item for item in scenario.log.entries if item.code == code and item.index == head]
+    for frame, (lead, item) in enumerate(zip(TICK_LEADS, heads)):
+        what = f"end of the head {lead} clocks before tick {frame + 1}"
+        checker.equal(item.detail & 0xF, outcome, f"{what}: outcome")
+        if frame + 1 < len(completions):
+            after = item.tag - completions[frame + 1]
+            checker.expect(0 <= after <= LOG_LATENCY,
+                           f"{what}: recorded {after} clocks after the next frame's entry ended")
+    counted = "skipped" if flush else "failed"
+    checker.equal(scenario.counters[counted], len(TICK_LEADS), f"CNT_{counted.upper()}")
+    checker.equal(row_ends(scenario, head), len(TICK_LEADS), "head ends")
+    checker.equal(decode_result(scenario.last_rows[head])["outcome"], outcome, "head outcome")
+    dut._log.info(f"entry starts from T0 {deviations}; head ends after the next entry's end "
+                  f"{[item.tag - tag for item, tag in zip(heads, completions[1:])]}")
+    checker.check()
+
+
+@cocotb.test()
+async def never_fits_heads_pushed_just_before_each_tick(dut):
+    """A head that can never fit pushed 68 to 8 clocks before an on-time tick, one clock position per frame: the
+    entry at offset 0 of the next frame starts at T0 every time, and each NEVER_FITS end follows it."""
+    await end_just_before_each_tick(dut, "never_fits_heads_pushed_just_before_each_tick", 36, flush=False)
+
+
+@cocotb.test()
+async def heads_flushed_just_before_each_tick(dut):
+    """A head that does not fit flushed 68 to 8 clocks before an on-time tick, one clock position per frame: the
+    entry at offset 0 of the next frame starts at T0 every time, and each SKIPPED end follows it."""
+    await end_just_before_each_tick(dut, "heads_flushed_just_before_each_tick", 37, flush=True)
+
+
+@cocotb.test()
+async def out_of_order_entry_logged_once_when_it_yields(dut):
+    """MINOR_COUNT 1 with descriptor 1 at offset 40, with a descriptor error, and descriptor 2 at 20, out of
+    order. Once a frame's descriptor 2 has ended, the next frame's descriptor 1 is accepted and ends as
+    DESC_ERROR, and that frame's descriptor 2 is accepted and waits in the retry engine. A short head pushed at
+    frame time 8000 takes its place, so descriptor 2 is accepted a second time. Each instance of descriptor 2
+    must log exactly one OUT_OF_ORDER record and start once in its own frame."""
+    rng = rng_for(38)
+    frames = 4
+    bench, scenario = await open_scenario(dut, "out_of_order_entry_logged_once_when_it_yields",
+                                          minor_period=EARLY_PERIOD, minor_count=1, gap=200, timeout=900)
+    good_rts(scenario, rng)
+    broken, waiting, head = 1, 2, 3
+    scenario.add(broken, plain(scenario, 5, 4))
+    scenario.descriptors[broken].buffer0 = REGS.DATA_ROW_BASE - 1
+    scenario.add(waiting, plain(scenario, 6, 1, log_success=True))
+    scenario.add(head, plain(scenario, 7, 1, bus=1, log_success=True))
+    scenario.schedule(0, broken, 40)
+    scenario.schedule(0, waiting, 20)
+    await scenario.load()
+    first = bench.now() + 3000
+    await begin_ticks(scenario, [first + k * EARLY_PERIOD for k in range(frames)], aperiodic=True)
+    ticks = scenario.ticks
+    host = scenario.host
+    checker = scenario.checker
+
+    waits = []
+    for frame in range(frames - 1):
+        await bench.wait_until(ticks[frame] + 7000)
+        waits.append(await host.reg_read(REGS.STATUS) & REGS.STATUS_MESSAGE)
+        await bench.wait_until(ticks[frame] + 8000)
+        await host.reg_write(REGS.APER_PUSH, head)
+    await finish(scenario)
+    await scenario.collect()
+
+    checker.expect(all(waits), f"STATUS.MESSAGE at frame time 7000 {waits}: the next instance was not accepted")
+    records = [item for item in scenario.log.entries if item.code == REGS.EV_OUT_OF_ORDER]
+    bounds = [0] + ticks + [1 << 64]
+    counts = [sum(1 for item in records if low <= item.tag < high) for low, high in zip(bounds, bounds[1:])]
+    checker.equal(counts, [1] * (frames + 1), "OUT_OF_ORDER records before, between and after the ticks")
+    checker.equal({(item.index, item.detail) for item in records}, {(waiting, 20)}, "OUT_OF_ORDER index and offset")
+    commands = {scenario.descriptors[index].command1: index for index in (waiting, head)}
+    for frame, tick in enumerate(ticks):
+        following = ticks[frame + 1] if frame + 1 < frames else tick + EARLY_PERIOD
+        seen = [commands.get(item.words[0].data) for _, start, item in bench.starts()
+                if tick <= start < following and item.words]
+        checker.equal(seen, [waiting, head] if frame < frames - 1 else [waiting], f"frame {frame}: starts")
+    checker.equal(row_ends(scenario, broken), frames + 1, "descriptor errors")
+    checker.equal(decode_result(scenario.last_rows[broken])["outcome"], DESC_ERROR, "descriptor 1 outcome")
+    checker.equal(row_ends(scenario, waiting), frames, "descriptor 2 ends")
     checker.check()
 
 

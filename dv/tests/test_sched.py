@@ -3,10 +3,10 @@ from dataclasses import replace
 import cocotb
 
 from bench import start_log_reader
-from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_run, finish, good_rts,
-                    inject_status, next_scenario, open_scenario, plain, predict, random_descriptor, rng_for, run_frames,
-                    settle, span, start_deviations, verify)
-from model import SKIPPED, Policy, decode_result
+from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_run, end_count, finish,
+                    good_rts, inject_status, next_scenario, open_scenario, plain, predict, random_descriptor, rng_for,
+                    run_frames, settle, span, start_deviations, verify)
+from model import DESC_ERROR, LOG_LATENCY, SKIPPED, Policy, decode_result
 from monitors import read_counters, schedule_entries
 from regs import REGS
 from rt import Behaviour, Reply
@@ -440,6 +440,74 @@ async def enable_clear_drops_the_entry_captured_ahead(dut):
     stale = [start for start, word in starts if word == scenario.descriptors[1].command1]
     checker.equal(stale, [], "starts of the row the dropped capture held")
     checker.check()
+
+
+@cocotb.test()
+async def enable_clear_with_a_descriptor_error_captured_ahead(dut):
+    """MINOR_COUNT 2: minor 0 holds descriptor 1, with a descriptor error, and descriptor 2 at 9000, minor 1
+    holds descriptors 3 and 4 at 1000 and 5000. ENABLE is cleared at frame-1 time 17000, after descriptor 4 has
+    ended, with descriptor 1 at offset 30 or at 3000. At 30 it is accepted early, before its frame begins, and
+    ends as DESC_ERROR at once, right after descriptor 4; descriptor 2, then captured ahead, is dropped. At 3000
+    descriptor 1 is captured ahead and dropped without an end. Nothing ends after the clear."""
+    period = 20_000
+    clear_at = 17_000
+    bench = None
+    checkers = []
+    for number, offset in enumerate((30, 3000)):
+        name = f"enable_clear_with_a_descriptor_error_captured_ahead_{offset}"
+        settings = dict(minor_period=period, minor_count=2, gap=200, timeout=900)
+        if bench is None:
+            bench, scenario = await open_scenario(dut, name, **settings)
+        else:
+            scenario = await next_scenario(bench, name, **settings)
+        rng = rng_for(13 + number)
+        good_rts(scenario, rng)
+        scenario.add(1, plain(scenario, 5, 4))
+        scenario.descriptors[1].buffer0 = REGS.DATA_ROW_BASE - 1
+        scenario.add(2, plain(scenario, 4, 1, bus=1, log_success=True))
+        scenario.add(3, plain(scenario, 7, 1, log_success=True))
+        scenario.add(4, plain(scenario, 6, 4, bus=1, log_success=True))
+        for minor, index, at in ((0, 1, offset), (0, 2, 9000), (1, 3, 1000), (1, 4, 5000)):
+            scenario.schedule(minor, index, at)
+        await scenario.load()
+        first = bench.now() + 3000
+        await begin_ticks(scenario, [first + k * period for k in range(2)])
+        ticks = scenario.ticks
+        host = scenario.host
+        checker = scenario.checker
+
+        await bench.wait_until(ticks[1] + clear_at - 200)
+        before = {index: decode_result(await host.read_result(index)) for index in scenario.descriptors}
+        counters = await read_counters(host)
+        stopped = await bench.enable(on=False)
+        await settle(bench)
+        await scenario.collect()
+
+        what = f"descriptor 1 at offset {offset}"
+        early = offset < 64
+        ends = {index: (decode_result(row)["end_count"] - end_count(scenario.first_rows[index])) & 0xFF
+                for index, row in scenario.last_rows.items()}
+        checker.equal(ends, {1: 1 + early, 2: 1, 3: 1, 4: 1}, f"{what}: ends")
+        for index, row in scenario.last_rows.items():
+            checker.equal(decode_result(row), before[index], f"{what}: descriptor {index} result after the clear")
+        checker.equal(await read_counters(host), counters, f"{what}: counters after the clear")
+        checker.equal(decode_result(scenario.last_rows[1])["outcome"], DESC_ERROR, f"{what}: outcome")
+        records = [(item.index, item.code, item.tag) for item in scenario.log.entries if item.code in END_CODES]
+        checker.equal([(index, code) for index, code, _ in records],
+                      [(1, REGS.EV_END_FAILED), (2, REGS.EV_END_COMPLETED), (3, REGS.EV_END_COMPLETED),
+                       (4, REGS.EV_END_COMPLETED)] + [(1, REGS.EV_END_FAILED)] * early, f"{what}: end records")
+        late = [tag for _, _, tag in records if tag > stopped]
+        checker.equal(late, [], f"{what}: end records after the clear")
+        if early and len(records) == 5:
+            after = records[4][2] - records[3][2]
+            checker.expect(0 <= after <= LOG_LATENCY,
+                           f"{what}: DESC_ERROR recorded {after} clocks after descriptor 4 ended")
+        commands = {scenario.descriptors[index].command1: index for index in scenario.descriptors}
+        seen = [commands.get(item.words[0].data) for _, _, item in bench.starts() if item.words]
+        checker.equal(seen, [2, 3, 4], f"{what}: descriptors on the bus")
+        checkers.append(checker)
+    for checker in checkers:
+        checker.check()
 
 
 async def write_start_time(host, time):
