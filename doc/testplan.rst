@@ -65,6 +65,13 @@ Transfers and responses
    * - a response of 64 and 72 words to an RT-BC of 32
      - ``test_closure.response_longer_than_the_word_counter``
      - ``attempt_cg.unicast_outcome``
+   * - a response with one data word too many to an RT-BC of 32, and an
+       RT-RT of 32 whose transmitting RT sends 33, from RTs at the nominal
+       rate and 0.1 % slow. The extra word meets the decoder's length limit,
+       each message ends as ``FORMAT``, and only the RT that sent the words
+       is charged with a fault
+     - ``test_closure.response_one_data_word_over_the_count``
+     - ``attempt_cg.unicast_outcome``
    * - two responses on the other bus in one attempt under a long ``TIMEOUT``
      - ``test_closure.second_response_on_the_other_bus_in_one_attempt``
      - ``event_cg.code.wrong_bus``
@@ -537,8 +544,11 @@ at the nominal rate and from a sender 0.1 % fast and slow (``nominal``,
 ``sender_fast``, ``sender_slow``). Every word must be valid and receiving
 must end 19 clocks after idle, before the limit. In
 ``test_dec_limit.response_past_the_limit`` valid contiguous words run past
-the 33rd, and in ``test_dec_limit.word_in_progress_at_the_limit`` eleven
-bits after the tenth word move the limit into the data bits of the 33rd,
+the 33rd. In ``test_dec_limit.one_word_past_the_longest_response`` exactly
+34 contiguous words come from a nominal and a 0.1 % slow sender, and the
+34th must be the only word flagged, with a bit-count error and no sync
+confirmation or End. In ``test_dec_limit.word_in_progress_at_the_limit``
+eleven bits after the tenth word move the limit into the data bits of the 33rd,
 which must be handed over with a bit-count error and no End.
 ``test_dec_limit.stuck_line_after_one_bit`` follows a sync and one data bit
 with a line stuck high or low for 80,000 to 120,000 clocks, and

@@ -128,6 +128,13 @@ Messages and buffers
        command on bus B during the stuck line shows ME
      - ``test_rt_stuck.receive_into_stuck_bus_a``
      - ``outcome.DATA_ERROR``
+   * - a receive of 32 data words on bus A or B followed contiguously by
+       one more data word, which the decoder delivers at its length limit
+       with a bit-count error. The message ends as ``WORD_COUNT`` with no
+       reply and stores nothing, a transmit status word mode code after it
+       shows ME, and bus A's decoder ends the response at the limit
+     - ``test_rt_stuck.receive_of_32_words_and_one_more``
+     - ``outcome.WORD_COUNT``
    * - a ``LOCK`` write at every cycle from 20 before to 32 after the valid
        end of a ping-pong receive, then a further message while locked
      - ``test_rt_buffers.lock_swept_across_a_commit``

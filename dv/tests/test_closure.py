@@ -5,7 +5,7 @@ import cocotb
 from bench import start_log_reader
 from bus import COMMAND, MID_PARITY, PERIOD_PS
 from frames import check_run, finish, good_rts, next_scenario, open_scenario, plain, settle
-from model import Descriptor, Policy, decode_result
+from model import FORMAT, OK, Descriptor, Policy, decode_result
 from model_closure import ClosureScenario
 from monitors import check_one_transmitter, read_counters
 from regs import REGS
@@ -183,6 +183,18 @@ async def silent_rts_after_broadcast_rt_rt_and_mode_code_with_data(dut):
     await run(scenario, order)
 
 
+async def run_one_frame(scenario):
+    """Frame 0 behind the guard frame, run and compared with the model."""
+    scenario.guard(1)
+    await scenario.load()
+    await scenario.begin(1)
+    await scenario.end()
+    await scenario.collect()
+    scenario.predict()
+    await scenario.verify()
+    await scenario.compare_received_buffers()
+
+
 @cocotb.test()
 async def response_longer_than_the_word_counter(dut):
     """RT-BC of 32 words answered with 63 and 71 data words, more than the receive count can hold: FORMAT,
@@ -201,18 +213,45 @@ async def response_longer_than_the_word_counter(dut):
     scenario.schedule(0, 1, 0)
     scenario.schedule(0, 2, 100_000)
     scenario.schedule(0, 3, 200_000)
-    scenario.guard(1)
-    await scenario.load()
-    await scenario.begin(1)
-    await scenario.end()
-    await scenario.collect()
-    scenario.predict()
-    await scenario.verify()
-    await scenario.compare_received_buffers()
+    await run_one_frame(scenario)
     for index, row in enumerate(guards, start=1):
         scenario.checker.equal(await bench.host.read_words(8 * row, 4), pattern,
                                f"descriptor {index}: the row after its receive buffer")
     scenario.checker.check()
+
+
+@cocotb.test()
+async def response_one_data_word_over_the_count(dut):
+    """RT-BC of 32 words answered with 33 data words, and RT-RT of 32 words whose transmitting RT sends 33, from
+    RTs at the nominal bit rate and 0.1 % slow. The 33rd data word runs into the decoder's length limit and is
+    delivered with a bit-count error, so each message ends as FORMAT, charged to the RT that sent the words, and
+    the receiving RT of the RT-RT has no fault. A BC-RT behind them runs normally."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench, scenario = await closure_setup(dut, "response_one_data_word_over_the_count", frame=300_000)
+    senders = []
+    for number, rate in enumerate((1.0, 0.999)):
+        over = Reply(kind="wrong_count", count_delta=1, response_time=450, rate=rate)
+        rt_bc, sender, receiver = 3 + 4 * number, 4 + 4 * number, 5 + 4 * number
+        scenario.behave(rt_bc, Behaviour(over))
+        scenario.behave(sender, Behaviour(over))
+        scenario.behave(receiver, Behaviour(GOOD))
+        scenario.add(1 + 2 * number, make_descriptor(scenario, rng, "rt_bc", rt_bc, number, words=32))
+        scenario.add(2 + 2 * number, make_descriptor(scenario, rng, "rt_rt", receiver, number, words=32,
+                                                     sender=sender))
+        senders += [(rt_bc, number), (sender, number)]
+    scenario.behave(30, Behaviour(GOOD))
+    scenario.add(5, make_descriptor(scenario, rng, "bc_rt", 30, 0, words=4))
+    for index, offset in zip(range(1, 6), (0, 55_000, 115_000, 170_000, 230_000)):
+        scenario.schedule(0, index, offset)
+    await run_one_frame(scenario)
+    checker = scenario.checker
+    for index in range(1, 5):
+        checker.equal(decode_result(scenario.last_rows[index])["outcome"], FORMAT, f"descriptor {index}: outcome")
+    checker.equal(decode_result(scenario.last_rows[5])["outcome"], OK, "descriptor 5: outcome")
+    for rt, bus in senders + [(5, 0), (9, 1)]:
+        row0, _ = await bench.host.health_entry(rt, bus)
+        checker.equal(row0 & 0xFFFF, int((rt, bus) in senders), f"RT {rt} bus {'AB'[bus]}: faults")
+    checker.check()
 
 
 # host traffic on the message RAM

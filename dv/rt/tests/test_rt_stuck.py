@@ -161,3 +161,30 @@ async def receive_into_stuck_bus_a(dut):
             watch.check(name, s, idle)
             await bench.check_words(RECEIVE_BUFFER, 32)
     bench.finish()
+
+
+@cocotb.test()
+async def receive_of_32_words_and_one_more(dut):
+    """A receive of 32 data words on bus A or B followed contiguously by one
+    more data word. The length limit from the command's S falls while that
+    word's sync is being decided, and the decoder delivers it with a
+    bit-count error before the reply start. A word after the last expected
+    one ends the message as WORD_COUNT with no reply, so nothing is stored,
+    and a transmit status word mode code after the line goes idle shows ME.
+    Bus A's decoder ends the response at the limit."""
+    bench, watch = await open_stuck_bench(dut)
+    rng = bench.random
+    for bus in (0, 1):
+        name = f"receive of 32 words and one more on bus {'AB'[bus]}"
+        s = bench.soon()
+        watch.clear()
+        words = [cmd(ADDRESS, 0, 3, 0)] + [data(rng.randrange(0x10000)) for _ in range(33)]
+        bench.send(bench.bc.send(bus, words, s))
+        idle = s - SYNC_HALF + 1280 * len(words)
+        bench.send(bench.bc.mode(bus, idle + 2000, ADDRESS, 2))
+        ends = await bench.check_round()
+        bench.expect_outcomes(ends, ["WORD_COUNT", "OK"], name)
+        if bus == 0:
+            watch.check(name, s, idle)
+        await bench.check_words(RECEIVE_BUFFER, 32)
+    bench.finish()

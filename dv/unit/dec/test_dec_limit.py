@@ -93,9 +93,9 @@ def check_cases(failed):
 async def response_past_the_limit(dut):
     """Valid contiguous words past the 33rd, from a nominal and a 0.1 % fast
     sender. Receiving and the hold end at the limit, while the 34th word's
-    sync is still unconfirmed, so no word is in progress. The 33rd word and
-    its End stand, nothing is reported until the line goes idle, and the
-    next response decodes."""
+    sync is still unconfirmed. The 33rd word and its End stand, the 34th
+    word is delivered with a bit-count error and no End, nothing else is
+    reported until the line goes idle, and the next response decodes."""
     bench, rng = await start(dut)
     failed = []
     for rate in (1.0, 1.001):
@@ -105,6 +105,36 @@ async def response_past_the_limit(dut):
         line.response(response_words(rng, 2))
         line.idle(400)
         failed += await run_cut(bench, line, f"response past the limit at rate {rate}")
+    check_cases(failed)
+
+
+@cocotb.test()
+async def one_word_past_the_longest_response(dut):
+    """A status word and 33 data words, contiguous and with nothing after
+    them, from a nominal and a 0.1 % slow sender. The limit falls while the
+    34th word's sync is being decided, so 33 valid words with their syncs and
+    Ends come first, and the 34th is delivered with a bit-count error, no
+    sync confirmation and no End."""
+    bench, rng = await start(dut)
+    failed = []
+    for rate in (1.0, 0.999):
+        name = f"one word past the longest response at rate {rate}"
+        line = bench.line(rate=rate)
+        line.response(response_words(rng, LONGEST_WORDS + 1))
+        line.idle(2000 + rng.random())
+        line.response(response_words(rng, 2))
+        line.idle(400)
+        failed += await run_cut(bench, line, name)
+
+        words = bench.words[:LONGEST_WORDS + 1]
+        flags = [(word["manchester"], word["parity"], word["bit_count"]) for word in words]
+        counts = (len(bench.words), len(bench.syncs), len(bench.ends))
+        dut._log.info(f"RESULT {name}: words, syncs and ends {counts}, last word's flags {flags[-1:]}")
+        if counts != (LONGEST_WORDS + 3, LONGEST_WORDS + 2, LONGEST_WORDS + 2) \
+                or flags[:-1] != [(0, 0, 0)] * LONGEST_WORDS or flags[-1][2] != 1:
+            dut._log.error(f"{name}: the 34th word must be the only flagged word, with a bit-count error "
+                           f"and no sync or End")
+            failed.append(name)
     check_cases(failed)
 
 
