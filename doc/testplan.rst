@@ -65,6 +65,13 @@ Transfers and responses
    * - a response of 64 and 72 words to an RT-BC of 32
      - ``test_closure.response_longer_than_the_word_counter``
      - ``attempt_cg.unicast_outcome``
+   * - a response with one data word too many to an RT-BC of 32, and an
+       RT-RT of 32 whose transmitting RT sends 33, from RTs at the nominal
+       rate and 0.1 % slow. The extra word meets the decoder's length limit,
+       each message ends as ``FORMAT``, and only the RT that sent the words
+       is charged with a fault
+     - ``test_closure.response_one_data_word_over_the_count``
+     - ``attempt_cg.unicast_outcome``
    * - two responses on the other bus in one attempt under a long ``TIMEOUT``
      - ``test_closure.second_response_on_the_other_bus_in_one_attempt``
      - ``event_cg.code.wrong_bus``
@@ -242,6 +249,13 @@ Frame scheduler
        ``test_closure.enable_clear_swept_across_the_offer_of_the_next_frame``,
        ``test_closure.enable_clear_swept_across_an_empty_frame_tick``
      - ``c_next_frame_entry``
+   * - ``ENABLE`` cleared late in a frame whose next frame begins with an
+       entry that has a descriptor error. At offset 30 the entry was
+       accepted early and ended as ``DESC_ERROR`` right after the last
+       entry of the frame, and at offset 3000 it is dropped. No end follows
+       the clear
+     - ``test_sched.enable_clear_with_a_descriptor_error_captured_ahead``
+     - ``end_cg.scheduled.desc_error``, ``c_next_frame_entry``
    * - ``ENABLE`` cleared and set again while a message runs with entries of
        its frame behind it
      - ``test_closure.enable_cleared_and_set_again_while_a_message_runs``
@@ -388,6 +402,21 @@ Aperiodic messages
        ``test_aperiodic.entry_ends_once_with_the_tick_just_after_a_head_is_pushed``
      - ``event_cg.code.late_start``, ``c_tick_mid_message``,
        ``end_cg.aperiodic.fit_timeout``
+   * - a head that can never fit pushed, or a head that does not fit
+       flushed, 68 to 8 clocks before an on-time tick, one clock position a
+       frame, while the next frame's entry at offset 0 waits accepted. The
+       entry starts at ``T0`` within a clock with no ``LATE_START``, and the
+       ``NEVER_FITS`` or ``SKIPPED`` end is recorded right after that
+       entry's end, since ``E + 64 <= L`` fails until then
+     - ``test_aperiodic.never_fits_heads_pushed_just_before_each_tick``,
+       ``test_aperiodic.heads_flushed_just_before_each_tick``
+     - ``end_cg.aperiodic.never_fits``, ``end_cg.aperiodic.skipped``,
+       ``c_offset_zero_start``
+   * - an out-of-order entry of the next frame, accepted early behind an
+       entry that ends as ``DESC_ERROR``, yields to a head in every frame and
+       logs one ``OUT_OF_ORDER`` record for each instance
+     - ``test_aperiodic.out_of_order_entry_logged_once_when_it_yields``
+     - ``event_cg.code.out_of_order``, ``c_withdraw_to_queue``
 
 Host access and message RAM
 ---------------------------
@@ -534,8 +563,11 @@ at the nominal rate and from a sender 0.1 % fast and slow (``nominal``,
 ``sender_fast``, ``sender_slow``). Every word must be valid and receiving
 must end 19 clocks after idle, before the limit. In
 ``test_dec_limit.response_past_the_limit`` valid contiguous words run past
-the 33rd, and in ``test_dec_limit.word_in_progress_at_the_limit`` eleven
-bits after the tenth word move the limit into the data bits of the 33rd,
+the 33rd. In ``test_dec_limit.one_word_past_the_longest_response`` exactly
+34 contiguous words come from a nominal and a 0.1 % slow sender, and the
+34th must be the only word flagged, with a bit-count error and no sync
+confirmation or End. In ``test_dec_limit.word_in_progress_at_the_limit``
+eleven bits after the tenth word move the limit into the data bits of the 33rd,
 which must be handed over with a bit-count error and no End.
 ``test_dec_limit.stuck_line_after_one_bit`` follows a sync and one data bit
 with a line stuck high or low for 80,000 to 120,000 clocks, and
