@@ -194,7 +194,8 @@ another sender, within the decoder's decision hold. A line-activity onset on
 the message's bus between ``P`` and the reply start holds the reply until the
 decoder decides. A confirmed sync ends the message as ``WORD_COUNT`` with no
 reply, and the word is handled like any other word (a command for this RT is
-served). Activity that fails to form a sync releases the hold 19 clocks after
+served). So does a word that the decoder hands over cut at its length limit
+before its sync is confirmed. Activity that fails to form a sync releases the hold 19 clocks after
 the line goes idle. If the line is still active one sync decision time (193
 clocks) after the onset, the hold is released when the bus level then on the
 line ends without beginning a sync, with the bounds that the bus controller's

@@ -163,11 +163,13 @@ module ep_rt_msg_phase
       // an extra word's sync ends the message and other line activity holds
       // the reply; a broadcast is complete once the line has gone idle after
       // its last word, so the next message may start before its end
+      // a word handed over here without its sync is one that the decoder cut
+      // at its length limit, which counts as an extra word too
       MSG_REPLY_WAIT: begin
         if (!receiving_i) begin
           quiet_o = 1'b1;
         end
-        if (sync_valid_i && !shadow_i && !(broadcast_i && quiet_i)) begin
+        if ((sync_valid_i || word_valid_i) && !shadow_i && !(broadcast_i && quiet_i)) begin
           found_o = 1'b1;
           found_outcome_o = RT_WORD_COUNT;
         end else if (reply_i) begin
