@@ -456,8 +456,8 @@ read again.
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
 | mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
 | protocol models | no error, no deadlock | both pass | `make model` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,276 cells (5,778 flops), area 1,001,686 µm² with the RAM macro, met with 1.62 ns by the synthesis estimate at 64 MHz | `make synth` (in `make pnr`) |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 41,002 cells (fill and decap excluded) with the RAM macro, 1,123,435 µm² in a 1,457,531 µm² core (77.1 %), die 1280 × 1220 µm, and 25,082 decap and 14,852 fill cells; worst setup slack +4.753 ns slow (`chip_time_i[1]` to `u_seq.u_trail.g_bus[1].late_q`), +5.598 ns fast; worst hold slack +0.344 ns slow, +0.127 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,404 cells (5,778 flops), area 1,001,930 µm² with the RAM macro, met with 1.60 ns by the synthesis estimate at 64 MHz | `make synth` (in `make pnr`) |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 41,195 cells (fill and decap excluded) with the RAM macro, 1,124,567 µm² in a 1,457,531 µm² core (77.2 %), die 1280 × 1220 µm, and 24,886 decap and 15,712 fill cells; worst setup slack +4.055 ns slow (`chip_time_i[8]` to `u_sched.u_timer.start_reached_q`), +5.600 ns fast; worst hold slack +0.299 ns slow, +0.133 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr` (`make equiv-routed`), `make equiv-synth` |
 | equivalence, the decoder before the split against the split RTL, and the decoder before the tag change against the new RTL, both before the hold changes | proved | equivalent, 155 outputs compared, 0 differences, in each (1.1 before the hold changes) | `make equiv-unit` |
 | equivalence, a netlist of the current decoder against its RTL | proved | equivalent, 155 outputs compared, 0 differences | `make synth-unit`, `make equiv-unit` |
@@ -469,11 +469,11 @@ The five latest paths of `make synth` at the slow corner:
 
 | Slack | Start | End |
 | --- | --- | --- |
-| 1.62 ns | `g_bus[0].u_enc.sending_q` | `u_sched.u_aper.earliest_q[23]` |
-| 1.70 ns | `g_bus[0].u_enc.sending_q` | `u_sched.u_aper.earliest_q[24]` |
-| 1.83 ns | `g_bus[0].u_enc.sending_q` | `u_sched.u_aper.earliest_q[22]` |
-| 1.95 ns | `g_bus[0].u_enc.sending_q` | `u_sched.u_aper.earliest_q[21]` |
-| 2.00 ns | `chip_time_i[1]` | `u_sched.u_timer.start_reached_q` |
+| 1.60 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[22]` |
+| 1.61 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[23]` |
+| 1.70 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[24]` |
+| 1.70 ns | `u_seq.attempt_q[103]` | `u_sched.u_aper.earliest_q[21]` |
+| 2.32 ns | `chip_time_i[1]` | `u_sched.u_timer.start_reached_q` |
 
 ### Remote terminal
 
@@ -492,8 +492,8 @@ The five latest paths of `make synth` at the slow corner:
 | one transmitter at a time, none on a shut-down bus, both buses idle within two clocks of a supersede strobe, one end record for every validated command, each end within 45,343 clocks of the message's last event | proved | 6 properties proved by k-induction (depth 4) on the command unit, message engine and both encoders with the product's widths; SVA twins pass under random traffic on both buses | `make formal` (`formal-rt_msg`, `formal-sva`) |
 | mutants, 30 rows | every one killed, at most two waived | 27 killed, each by the one test case its row names, 2 proved equivalent on harnesses of their own (13, 18), 1 waived (2); all 30 in CI | `make mutants-rt` |
 | line and branch coverage of `rtl/rt` | 90 % | 99.0 % of 608 points after the listed exclusions (`rtl/common` 93.7 % of 349, reported apart); 155 of 155 test-plan cover points | `make coverage-rt` (in `make coverage`) |
-| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 23,192 cells (4,393 flops), area 875,776 µm² with the RAM macro, met with 1.73 ns by the synthesis estimate at 64 MHz | `make synth-rt` (in `make pnr-rt`) |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 30,181 cells (fill and decap excluded) with the RAM macro, 966,021 µm² in a 1,227,569 µm² core (78.7 %), die 1160 × 1140 µm, and 19,486 decap and 11,671 fill cells; worst setup slack +4.651 ns slow (`chip_time_i[0]` to `g_bus[0].u_dec.pin_upper_less_q[63]`), +5.611 ns fast (`s_axi_wvalid_i` to `s_axi_arready_o`); worst hold slack +0.272 ns slow, +0.112 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-rt` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 23,209 cells (4,393 flops), area 875,833 µm² with the RAM macro, met with 1.64 ns by the synthesis estimate at 64 MHz | `make synth-rt` (in `make pnr-rt`) |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 30,206 cells (fill and decap excluded) with the RAM macro, 966,881 µm² in a 1,227,569 µm² core (78.8 %), die 1160 × 1140 µm, and 19,462 decap and 11,358 fill cells; worst setup slack +4.620 ns slow (`chip_time_i[0]` to `g_bus[0].u_dec.pin_time_q[63]`), +5.636 ns fast (`s_axi_wvalid_i` to `s_axi_awready_o`); worst hold slack +0.360 ns slow, +0.161 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr-rt` |
 | Metal1 rules of the kit's DRC deck on the final GDS, with the decap cells | no violation | 0 markers (the deck's `metal1` table alone, without the density and extra rules) | the kit's `run_drc.py` on the GDS of `make pnr-rt`, run by hand |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 49 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr-rt`, `make equiv-synth-rt` |
 | synthesized netlist started from X | every control output known after reset | bus pins known and idle from the first edge after `rst_ni` falls (checked over 616 cycles), `irq_o`, `sync_o` and the AXI valids and readies known (614 cycles), one write and one read served after reset | `make gate-rt` (`gate-rt-reset`) |
@@ -503,11 +503,11 @@ The five latest paths of `make synth-rt` at the slow corner:
 
 | Slack | Start | End |
 | --- | --- | --- |
-| 1.73 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[57]` |
-| 1.77 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_time_q[63]` |
-| 1.83 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[58]` |
-| 1.84 ns | `chip_time_i[0]` | `g_bus[0].u_dec.pin_upper_less_q[56]` |
-| 2.09 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_msg.u_timer.count_q[0]` |
+| 1.64 ns | `chip_time_i[1]` | `g_bus[0].u_dec.pin_upper_less_q[63]` |
+| 1.70 ns | `chip_time_i[1]` | `g_bus[0].u_dec.pin_time_q[63]` |
+| 1.76 ns | `chip_time_i[1]` | `g_bus[0].u_dec.pin_time_q[58]` |
+| 1.77 ns | `chip_time_i[1]` | `g_bus[0].u_dec.pin_upper_less_q[62]` |
+| 1.78 ns | `g_bus[1].u_dec.blank_count_q[0]` | `u_msg.u_end.entry_q[48]` |
 
 ### Lockstep comparator
 
@@ -564,6 +564,8 @@ unless a row says otherwise.
 | Mutants 21 and 32 are waived, not proved | their equivalence proofs on the whole sequencer (25 minutes) and the whole decoder (15 minutes) did not finish |
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or accepted ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
 | A tick that comes earlier than `MINOR_PERIOD` in the 13 clocks in which an aperiodic head takes the place of a waiting next-frame entry makes that entry late: by up to 9 clocks when the head is withdrawn, and by the whole head message when the head was 6 clocks or less from its start (measured in `test_aperiodic.early_tick_swept_across_a_head_taking_the_entrys_place`, each late start logged as `LATE_START`) | the retry engine holds one message at a time, and an armed start that close to the pins is not withdrawn; the specification states both bounds |
+| The frame model does not hold the immediate end of an aperiodic head or of a flushed entry until `E + 64 <= L`, so `test_aperiodic.never_fits_heads_pushed_just_before_each_tick` and `heads_flushed_just_before_each_tick` check those records against the log directly | the model predicts such a record up to 72 clocks early where it falls in a frame's last clocks, which the log check's window absorbs elsewhere |
+| The stuck-line tests of the bus controller drive the held line from the testbench's noise source, so its pin check of invariant 1 does not see it as a response, and the tests bound the starts themselves | the pin check holds a response until the line goes idle and cannot end it at the decoder's length limit |
 | The reference model counts a scheduled message as in progress for `FRAME_OVERRUN` only up to its last word's End or `D`, while the block counts it up to 25 clocks after its last response's line goes idle, or to `D + 87` (measured by sweeping a tick clock by clock, the specification states it) | no test places a tick in that window, so the model was not changed |
 | A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time, and by up to about 391 clocks while the line stays active past it | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
 | The log writer's row contents are proved only to 18 clocks from reset | k-induction does not close over the writer's event queue |
