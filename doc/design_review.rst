@@ -329,10 +329,10 @@ mend and passes after it.
        engine is free, holds the engine until its start. The head never
        starts and ends as ``FIT_TIMEOUT`` at the next tick.
      - serious
-     - the retry engine accepts a scheduled entry no earlier than 64 clocks
-       before its start, counting the next frame's start from
-       ``MINOR_PERIOD``, and before the first tick only an entry with an
-       offset below 64 (``ep_sched``)
+     - the retry engine accepts an entry of the current frame no earlier
+       than 64 clocks before its start, and an entry of the next frame only
+       when its offset is below 64, which then yields to a head that fits
+       (``ep_sched``, as mended for P6)
      - ``test_aperiodic.head_fits_after_the_last_entry_of_the_frame``,
        ``test_aperiodic.heads_fit_while_the_next_frames_entry_waits``
    * - P2
@@ -381,13 +381,48 @@ mend and passes after it.
      - ``test_reset.valids_dropped_as_reset_falls``,
        ``test_rt_reset.host_access_cut_by_reset``,
        ``test_ls_reset.host_access_cut_by_reset``
+   * - P6
+     - Ticks come 64 to 8,000 clocks earlier than ``MINOR_PERIOD``, and each
+       frame holds a transmit-status mode code at offset 0 to 6. The mend of
+       P1 offered the next frame's entry only from ``MINOR_PERIOD + offset -
+       64``, so after an early tick it was offered at the tick and started
+       at ``T0 + 7`` with ``LATE_START``.
+     - serious
+     - a next-frame entry with an offset below 64 is accepted as soon as
+       the engine is free and kept in the slot until it starts; a head that
+       fits withdraws it with no end, an end record without bus activity
+       needs 64 clocks of room, and an accepted head that has not started
+       goes back to the queue at a tick (``ep_sched``, ``ep_sched_aper``)
+     - ``test_sched.early_ticks_before_transmit_status_at_short_offsets``,
+       ``test_sched.early_tick_before_a_short_offset``,
+       ``test_aperiodic.head_runs_while_a_short_offset_entry_waits_for_its_tick``,
+       ``test_aperiodic.early_tick_while_an_accepted_head_waits_out_the_gap``
+   * - P7
+     - A valid sync on bus B, one data bit, then the line held at one level
+       for 80,000 clocks or more. The decoder kept ``receiving`` and its
+       hold until the line went idle, so every start on both buses waited,
+       the alternate-bus retry included (R2 below).
+     - serious
+     - the decoder ends a response 42,271 clocks after ``S`` of its first
+       sync and ignores the line until it goes idle; a word begun after the
+       last one delivered, also one whose sync is undecided, is delivered
+       with a bit-count error, and the remote terminal's reply wait ends as
+       ``WORD_COUNT`` on such a word (``ep_mnch_dec``, ``ep_rt_msg_phase``)
+     - ``test_corners.start_after_a_response_cut_at_its_length_limit``,
+       ``test_retry.retry_on_bus_a_after_a_response_cut_on_bus_b``,
+       ``test_closure.response_one_data_word_over_the_count``,
+       ``test_rt_stuck.receive_of_32_words_and_one_more``,
+       ``test_dec_limit.one_word_past_the_longest_response``
 
 The mends of P1 to P4 were then reviewed from the requirements, the
 specification and the RTL of the changed units. Cases were traced by reading
 the RTL cycle by cycle, and one scheduler case (heads pushed across the
 opening of a fixed entry's acceptance lead, over 16 frames) was simulated.
 No fault was shown in the acceptance lead, the walker's choice of minor
-frame, the end-pulse hold or the 131-clock and 391-clock bounds.
+frame, the end-pulse hold or the 131-clock and 391-clock bounds. The
+mends of P6 and P7 were reviewed the same way, with probe tests run on the
+trees before and after them, and gave R3 to R6, each mended and covered by
+the test named.
 
 .. list-table::
    :header-rows: 1
@@ -418,10 +453,37 @@ frame, the end-pulse hold or the 131-clock and 391-clock bounds.
        the OR of both decoders, so every start on the other bus is held
        too, the alternate-bus retry included.
      - serious
-     - not fixed: the specification states that a confirmed response holds
-       the start until the line goes idle, and a bound on that hold is a
-       change of the receiver's rule. The README lists it.
-     - traced by reading only
+     - mended as P7
+     - see P7
+   * - R3
+     - A head that ends at once (``NEVER_FITS``) pushed 26 to 16 clocks
+       before an on-time tick took the place of the waiting offset-0 entry,
+       which then started 2 to 8 clocks late.
+     - serious
+     - such a record fits only with 64 clocks of room (``ep_sched_aper``)
+     - ``test_aperiodic.never_fits_heads_pushed_just_before_each_tick``,
+       ``test_aperiodic.heads_flushed_just_before_each_tick``
+   * - R4
+     - An out-of-order entry that yielded to a head logged
+       ``OUT_OF_ORDER`` again when it was accepted again.
+     - minor
+     - the slot records that its entry was logged (``ep_sched``)
+     - ``test_aperiodic.out_of_order_entry_logged_once_when_it_yields``
+   * - R5
+     - A next-frame entry at offset 3,000 with a descriptor error was
+       accepted early and ended as ``DESC_ERROR`` in the frame before its
+       own, also when an ``ENABLE`` clear then stopped the frames.
+     - minor
+     - only an entry with an offset below 64 is accepted early, and the
+       specification states that such an entry ends at once
+     - ``test_sched.enable_clear_with_a_descriptor_error_captured_ahead``
+   * - R6
+     - A 32-word RT-BC answered with 63 data words ended as good: the
+       decoder's cut fell while the 33rd data word's sync was undecided.
+     - serious
+     - that word is delivered with a bit-count error (``ep_mnch_dec``)
+     - ``test_closure.response_longer_than_the_word_counter``,
+       ``test_dec_limit.one_word_past_the_longest_response``
 
 Remote terminal review
 ----------------------

@@ -402,6 +402,13 @@ Aperiodic messages
        ``test_aperiodic.entry_ends_once_with_the_tick_just_after_a_head_is_pushed``
      - ``event_cg.code.late_start``, ``c_tick_mid_message``,
        ``end_cg.aperiodic.fit_timeout``
+   * - with ``GAP`` 4000 a head pushed right after the frame's entry is
+       accepted at once and waits out the gap, and an early tick comes
+       inside that wait. The head goes back to the queue, the new frame's
+       entry at offset 0 or 6 starts at the gap release and the head after
+       it
+     - ``test_aperiodic.early_tick_while_an_accepted_head_waits_out_the_gap``
+     - ``event_cg.code.late_start``, ``c_withdraw_to_queue``
    * - a head that can never fit pushed, or a head that does not fit
        flushed, 68 to 8 clocks before an on-time tick, one clock position a
        frame, while the next frame's entry at offset 0 waits accepted. The
