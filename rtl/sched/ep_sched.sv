@@ -357,8 +357,6 @@ module ep_sched
     end
   end
 
-  // message accepted until it starts, is withdrawn or ends unstarted
-  // a start in the first cycle of the next frame still counts in its own frame
   // an entry accepted again after it yielded to a head is logged out of order once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,6 +368,8 @@ module ep_sched
     end
   end
 
+  // message accepted until it starts, is withdrawn or ends unstarted
+  // a start in the first cycle of the next frame still counts in its own frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_length_q <= '0;
