@@ -562,7 +562,7 @@ pulses run into to be held from the first pulse until its response ends.
 last past the decision time, and ``test_dec.noise_into_response`` runs such
 bursts into a sync that begins within the decision time or after it.
 
-The response limit of 42,272 clocks from ``S`` of the first sync is covered
+The response limit of 42,271 clocks from ``S`` of the first sync is covered
 by ``test_dec_limit``, which ``make test-dec`` runs with the other decoder
 modules. The cases ``longest_response_RATE_PATTERN`` send four responses of
 a status word and 32 data words in each plain pattern at exactly ±120 ns,

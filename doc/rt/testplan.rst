@@ -399,7 +399,7 @@ Each measurement is printed by its test as one line that starts with
        to the end of its decoder's hold and receiving
      - ``test_rt_stuck.other_sender_stuck_on_bus_a``,
        ``test_rt_stuck.receive_into_stuck_bus_a``
-     - 42,272 within one clock
+     - 42,271
 
 The delivery cycle of the superseding word is read at ``word_valid_o`` of
 the block's decoder through the hierarchy, and the end of a response at the
