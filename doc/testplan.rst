@@ -256,6 +256,14 @@ Frame scheduler
        the clear
      - ``test_sched.enable_clear_with_a_descriptor_error_captured_ahead``
      - ``end_cg.scheduled.desc_error``, ``c_next_frame_entry``
+   * - ``ENABLE`` cleared while the last message of a frame runs, or after
+       it has ended while the next frame's entry at offset 0 is accepted
+       early, then set again with ``START_TIME`` after that entry's row was
+       rewritten. The captured or accepted entry never starts or ends, and
+       the new frames start every entry once at ``T0 + offset``
+     - ``test_sched.enable_clear_drops_the_entry_captured_ahead``,
+       ``test_sched.enable_clear_drops_the_entry_accepted_early``
+     - ``c_next_frame_entry``
    * - ``ENABLE`` cleared and set again while a message runs with entries of
        its frame behind it
      - ``test_closure.enable_cleared_and_set_again_while_a_message_runs``

@@ -376,10 +376,22 @@ async def enable_clear_drops_the_entry_captured_ahead(dut):
     """ENABLE cleared while the last message of a frame runs and the next frame's first entry is already
     captured ahead, then set again with START_TIME after that entry's row was rewritten: the captured entry
     never ends, and in the new frames every entry starts once at T0 + offset from a fresh capture."""
+    await enable_clear_with_the_next_entry_captured(dut, "enable_clear_drops_the_entry_captured_ahead", 1000)
+
+
+@cocotb.test()
+async def enable_clear_drops_the_entry_accepted_early(dut):
+    """The stimulus of enable_clear_drops_the_entry_captured_ahead with ENABLE cleared 9000 clocks after the
+    last message of the frame started, when it has ended and the next frame's entry at offset 0 has been
+    accepted early and waits for its tick: that entry is withdrawn and never ends or starts, and the new frames
+    run as before."""
+    await enable_clear_with_the_next_entry_captured(dut, "enable_clear_drops_the_entry_accepted_early", 9000)
+
+
+async def enable_clear_with_the_next_entry_captured(dut, name, clear_after):
     rng = rng_for(9)
     period = 20_000
-    bench, scenario = await open_scenario(dut, "enable_clear_drops_the_entry_captured_ahead", minor_period=period,
-                                          minor_count=2, gap=200, timeout=900)
+    bench, scenario = await open_scenario(dut, name, minor_period=period, minor_count=2, gap=200, timeout=900)
     good_rts(scenario, rng)
     scenario.add(1, plain(scenario, 3, 2))
     scenario.add(2, plain(scenario, 4, 1, bus=1))
@@ -400,7 +412,10 @@ async def enable_clear_drops_the_entry_captured_ahead(dut):
     checker = scenario.checker
     host = scenario.host
 
-    await bench.wait_until(ticks[1] + last_offset + 1000)
+    await bench.wait_until(ticks[1] + last_offset + clear_after)
+    if clear_after > 1000:
+        status = await host.reg_read(REGS.STATUS)
+        checker.expect(status & REGS.STATUS_MESSAGE, f"STATUS 0x{status:x}: the next frame's entry is not accepted")
     stopped = await bench.enable(on=False)
     dropped_row = await host.read_result(1)
 
