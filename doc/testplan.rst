@@ -882,22 +882,22 @@ figures.
    * - Measure
      - Result
    * - line and branch points of ``rtl/``, after the listed exclusions
-     - 1,286 of 1,308 (98.3 %)
+     - 1,307 of 1,332 (98.1 %)
    * - cover points of the test plan
      - 143 of 143
    * - cover properties of the RTL units
-     - 84 of 104
+     - 88 of 108
    * - test modules run
      - 16 of 16, all passed
    * - wall time on 8 jobs, with the remote terminal's and the lockstep
        comparator's shares
-     - 6 minutes
+     - 9 minutes
 
 Eight of the exclusions are states and transitions of the retry engine,
 the sequencer and the lookahead that no legal stimulus reaches, each with
 its reason in the file. They were found by reading the RTL, not proved.
 
-The 22 points not reached are these.
+The 25 points not reached are these.
 
 .. list-table::
    :header-rows: 1
@@ -908,9 +908,12 @@ The 22 points not reached are these.
    * - ``ep_mnch_dec.sv`` and ``ep_mnch_dec_grid.sv``, the pending word at a
        pinned crossing, the clamps of the mid-sync offset, activity after the
        parity bit that is not a sync, and the held crossing at the middle of
-       a first half with its resolution, and the deferred start (16 points)
+       a first half with its resolution, and the deferred start (18 points)
      - the top-level tests drive no words beyond the jitter limit, no words
        with extra bits and no crossings at exactly ±120 ns with moved onsets.
+       Two of the points were reached before the decoder's response limit,
+       which now ends the over-long responses of the closure tests (inferred
+       from the count, not traced).
        The held crossing is driven by the decoder's own testbench
        (``test_dec_jitter``), which the coverage run does not include
    * - ``ep_mnch_enc.sv``, the stop input
@@ -931,6 +934,10 @@ The 22 points not reached are these.
        range. It is not excluded, because the exclusion format cannot name
        this line alone (``SEQ_DROP`` has the same text, and its branch is
        reached).
+   * - ``ep_seq_check.sv``, the word count held at 63
+     - the decoder ends a response after at most 34 words, so the tests no
+       longer reach the count's saturation. It is not excluded, because
+       that rests on the decoder and was not proved for the sequencer alone
    * - ``ep_seq_log.sv``, an event of the sequencer held back by the log
      - it needs the log's four-entry queue full when the sequencer posts,
        and no test was found that fills it

@@ -623,12 +623,12 @@ with other runs.
    * - line and branch points of ``rtl/rt/``, after the listed exclusions
      - 602 of 608 (99.0 %), against a goal of 90 %
    * - line and branch points of ``rtl/common/``, after the listed exclusions
-     - 327 of 349 (93.7 %)
+     - 341 of 361 (94.5 %)
    * - cover points of the test plan
      - 155 of 155, with all 12 outcomes, all 128 mode code forms and all
        6 superseding phases
    * - cover properties of the RTL units
-     - 54 of 79
+     - 58 of 84
    * - test modules run
      - 15 of 15, all passed
    * - wall time on two jobs
