@@ -357,13 +357,13 @@ module ep_sched
     end
   end
 
-  // an entry accepted again after it yielded to a head is logged out of order once
+  // a held entry's run, accepted again after it yielded to a head, logs out of order once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_ordered_q <= 1'b0;
     end else if (slot_pop || (slot_valid && (slot_class == ENTRY_DROP))) begin
       slot_ordered_q <= 1'b0;
-    end else if (accept && offer_out_of_order_q) begin
+    end else if (accept && slot_held_q && offer_out_of_order_q) begin
       slot_ordered_q <= 1'b1;
     end
   end
