@@ -259,6 +259,71 @@ async def out_of_order_and_equal_offsets(dut):
     scenario.checker.check()
 
 
+@cocotb.test()
+async def out_of_order_entry_skipped_behind_a_long_rt_bc(dut):
+    """MINOR_PERIOD 20000, MINOR_COUNT 1, GAP 128 and TIMEOUT 896, with a 32-word RT-BC at offset 1000 and a
+    transmit-status mode code after it at offset 100, 500 or 900, the round at 500 with the two ticks after the
+    first 700 and 6000 clocks early. The RT-BC of frame 0 runs past the next two ticks, so the mode code of
+    frame 0 and both entries of frame 1 end as SKIPPED once it has ended, and frame 2 runs both entries late.
+    Every start, end and log record must match the model, and the mode code that runs must log OUT_OF_ORDER
+    exactly once."""
+    period = 20_000
+    settings = dict(minor_period=period, minor_count=1, gap=128, timeout=896)
+    rounds = ((100, (0, 0)), (500, (700, 6000)), (900, (0, 0)))
+    long_transfer, status = 1, 2
+    ends = [(long_transfer, REGS.EV_END_COMPLETED), (status, REGS.EV_END_SKIPPED),
+            (long_transfer, REGS.EV_END_SKIPPED), (status, REGS.EV_END_SKIPPED),
+            (long_transfer, REGS.EV_END_COMPLETED), (status, REGS.EV_END_COMPLETED)]
+    errors = []
+    bench = None
+    for number, (offset, early) in enumerate(rounds):
+        name = f"out_of_order_entry_skipped_{offset}" + ("_early_ticks" if any(early) else "")
+        if bench is None:
+            bench, scenario = await open_scenario(dut, name, **settings)
+        else:
+            scenario = await next_scenario(bench, name, **settings)
+        rng = rng_for(44 + number)
+        good_rts(scenario, rng)
+        scenario.add(long_transfer, make_descriptor(scenario, rng, "rt_bc", 3, 0, words=32, log_success=True))
+        scenario.add(status, Descriptor(mode_command(4, 1, MODE_TRANSMIT_STATUS), preferred_bus=1,
+                                        log_success=True))
+        scenario.schedule(0, long_transfer, 1000)
+        scenario.schedule(0, status, offset)
+        await scenario.load()
+        now = bench.now()
+        cycles = [now + 4000]
+        for clocks in early:
+            cycles.append(cycles[-1] + period - clocks)
+        await begin_ticks(scenario, cycles, start_time=now + 2000)
+        await finish(scenario, 2000)
+        model = await check_run(scenario)
+
+        checker = scenario.checker
+        ticks = scenario.ticks
+        first = next(message for message in model.messages if message.index == long_transfer)
+        checker.expect(first.end > ticks[2], f"model: the first RT-BC ends at {first.end}, before the third tick"
+                                             f" at {ticks[2]}")
+        check_end_order(checker, model, scenario.log.entries)
+        logged = [(entry.index, entry.code) for entry in scenario.log.entries if entry.code in END_CODES]
+        checker.equal(logged, ends, "end records in log order")
+        checker.equal(decode_result(scenario.last_rows[status])["outcome"], 0, "mode code outcome")
+        checker.equal({key: scenario.counters[key] for key in ("skipped", "late", "overrun")},
+                      {"skipped": 3, "late": 1, "overrun": 2}, "CNT_SKIPPED, CNT_LATE and CNT_OVERRUN")
+
+        # the mode code runs once, in frame 2
+        runs = trial_starts(bench, ticks[0], 1 << 64, scenario.descriptors[status].command1)
+        checker.equal(len(runs), 1, "starts of the mode code")
+        records = [entry for entry in scenario.log.entries if entry.code == REGS.EV_OUT_OF_ORDER]
+        checker.equal([(entry.index, entry.detail) for entry in records], [(status, offset)],
+                      "OUT_OF_ORDER records (index, offset)")
+        if runs and records:
+            tag = records[0].tag
+            checker.expect(ticks[2] < tag <= runs[0] + LOG_LATENCY,
+                           f"OUT_OF_ORDER tagged {tag}, outside frame 2 up to its start at {runs[0]}")
+        errors += [f"{name}: {error}" for error in checker.errors]
+    assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors[:40])
+
+
 async def start_time_case(bench, scenario, rng, name, ticks_before, offset_from_sync):
     """START_TIME set `offset_from_sync` clocks after the sync cycle of the tick
     `ticks_before` ticks after ENABLE; frames must begin at the first tick
