@@ -109,14 +109,20 @@ the middle of the spread of the zero crossings. The level of a half-bit is the m
 bus levels sampled from 8 to 23 clocks after its start on that grid, and a
 bit has a Manchester error when its two halves do not have opposite levels.
 
-A received word is invalid if it has a Manchester error, a parity error or
-the wrong bit count. Words are contiguous when each sync begins where the
-previous word's parity ends. A response ends when the line goes idle after a
-parity bit. No legal response is longer than a status word and 32 data words,
-so the decoder ends a response whose line is still active 42,271 clocks after
-``S`` of the sync that began it, and ignores the line until it goes idle. A
-word begun after the last word delivered, also one whose sync is still being
-decided, is then delivered with a bit-count error and no End.
+A received word is invalid if it has a Manchester error, a parity error or the
+wrong bit count. The bit count is right when the line is quiet for a quarter
+bit (16 clocks) after the parity bit, or when it stays at one bus level from
+within that quarter bit until at least ``End + 70``, as in the first half of a
+contiguous sync, whether or not a sync follows. Activity that forms no sync
+and changes level or ends before ``End + 64`` gives a bit-count error, and a
+level that ends between the two can give either. Words are contiguous when
+each sync begins where the previous word's parity ends. A response ends when
+the line goes idle after a parity bit. No legal response is longer than a
+status word and 32 data words, so the decoder ends a response whose line is
+still active 42,271 clocks after ``S`` of the sync that began it, and ignores
+the line until it goes idle. A word begun after the last word delivered, also
+one whose sync is still being decided, is then delivered with a bit-count
+error and no End.
 
 Starts and holds
 ~~~~~~~~~~~~~~~~
@@ -459,15 +465,17 @@ word: bits 23:0 are the offset from ``T0`` in clocks and bits 31:24 the
 descriptor index. Entries must be in non-decreasing offset order.
 
 A scheduled message starts at ``T0 + offset`` exactly when nothing delays it
-(a message in progress, the gap, a hold, or a retry). A tick that comes earlier
-than ``MINOR_PERIOD`` can also meet an aperiodic message that has taken the
-place of a waiting entry (see below). When that message is 6 clocks or less
-from its start, it runs and delays the entry like a message in progress.
-Otherwise it is withdrawn, and the entry starts up to 9 clocks late. A start more than one
-clock after ``T0 + offset`` is late and is logged as ``LATE_START`` with the
+(a message in progress, the gap, a hold, or a retry). A tick that comes
+earlier than ``MINOR_PERIOD`` can also meet an aperiodic message, or the end
+record of an aperiodic head or of a flushed entry, that has taken the place of
+a waiting entry (see below). When that message is 6 clocks or less from its
+start, it runs and delays the entry like a message in progress. Otherwise it
+is withdrawn, and the entry starts up to 9 clocks late. An end record delays
+the entry by up to 9 clocks in the same way. A start more than one clock
+after ``T0 + offset`` is late and is logged as ``LATE_START`` with the
 lateness. An entry whose offset is below the previous entry's is logged as
-``OUT_OF_ORDER`` and started as soon as allowed, and its start is not
-checked for lateness.
+``OUT_OF_ORDER`` and started as soon as allowed, and its start is not checked
+for lateness.
 
 The retry engine accepts an entry of the current frame no earlier than 64
 clocks before its start, so an aperiodic head that fits ahead of it can run

@@ -82,10 +82,14 @@ for other RTs are ignored, except as the second command of an RT-RT transfer
 and while this RT receives data (below).
 
 The decoder, shared with the bus controller, gives a word a bit-count error
-unless the line is quiet for a quarter bit (16 clocks) after its parity bit
-or the next sync follows contiguously. Activity that starts within that
-quarter bit and forms no sync cannot be told from a further bit, so a command
-word followed by it is ignored.
+unless the line is quiet for a quarter bit (16 clocks) after its parity bit,
+or the line stays at one bus level from within that quarter bit until at
+least ``End + 70``, as it does in the first half of a contiguous sync. A word
+followed by such a level is delivered in cycle ``End + 83`` without an error,
+whether or not a sync follows. Activity that forms no sync and changes level
+or ends before ``End + 64`` cannot be told from a further bit, so a command
+word followed by it is ignored. A level that ends between the two can give
+either outcome, depending on where the decoder takes the crossing into it.
 
 The decoder delivers a word in cycle ``End + 19`` when the line goes idle
 after it, and in cycle ``End + 83`` when the next word follows it
