@@ -724,19 +724,16 @@ async def heads_flushed_just_before_each_tick(dut):
     await end_just_before_each_tick(dut, "heads_flushed_just_before_each_tick", 37, flush=True)
 
 
-@cocotb.test()
-async def out_of_order_entry_logged_once_when_it_yields(dut):
-    """MINOR_COUNT 1 with descriptor 1 at offset 40, with a descriptor error, and descriptor 2 at 20, out of
-    order. Once a frame's descriptor 2 has ended, the next frame's descriptor 1 is accepted and ends as
-    DESC_ERROR, and that frame's descriptor 2 is accepted and waits in the retry engine. A short head pushed at
-    frame time 8000 takes its place, so descriptor 2 is accepted a second time. Each instance of descriptor 2
-    must log exactly one OUT_OF_ORDER record and start once in its own frame."""
+YIELD_INDICES = (1, 2, 3)
+
+
+async def yield_scenario(dut, name):
+    """MINOR_COUNT 1 with descriptor 1 at offset 40, with a descriptor error,
+    descriptor 2 at 20, out of order, and descriptor 3 for the head."""
     rng = rng_for(38)
-    frames = 4
-    bench, scenario = await open_scenario(dut, "out_of_order_entry_logged_once_when_it_yields",
-                                          minor_period=EARLY_PERIOD, minor_count=1, gap=200, timeout=900)
+    bench, scenario = await open_scenario(dut, name, minor_period=EARLY_PERIOD, minor_count=1, gap=200, timeout=900)
     good_rts(scenario, rng)
-    broken, waiting, head = 1, 2, 3
+    broken, waiting, head = YIELD_INDICES
     scenario.add(broken, plain(scenario, 5, 4))
     scenario.descriptors[broken].buffer0 = REGS.DATA_ROW_BASE - 1
     scenario.add(waiting, plain(scenario, 6, 1, log_success=True))
@@ -744,6 +741,19 @@ async def out_of_order_entry_logged_once_when_it_yields(dut):
     scenario.schedule(0, broken, 40)
     scenario.schedule(0, waiting, 20)
     await scenario.load()
+    return bench, scenario
+
+
+@cocotb.test()
+async def out_of_order_entry_logged_once_when_it_yields(dut):
+    """MINOR_COUNT 1 with descriptor 1 at offset 40, with a descriptor error, and descriptor 2 at 20, out of
+    order. Once a frame's descriptor 2 has ended, the next frame's descriptor 1 is accepted and ends as
+    DESC_ERROR, and that frame's descriptor 2 is accepted and waits in the retry engine. A short head pushed at
+    frame time 8000 takes its place, so descriptor 2 is accepted a second time. Each instance of descriptor 2
+    must log exactly one OUT_OF_ORDER record and start once in its own frame."""
+    frames = 4
+    bench, scenario = await yield_scenario(dut, "out_of_order_entry_logged_once_when_it_yields")
+    broken, waiting, head = YIELD_INDICES
     first = bench.now() + 3000
     await begin_ticks(scenario, [first + k * EARLY_PERIOD for k in range(frames)], aperiodic=True)
     ticks = scenario.ticks
@@ -775,6 +785,84 @@ async def out_of_order_entry_logged_once_when_it_yields(dut):
     checker.equal(decode_result(scenario.last_rows[broken])["outcome"], DESC_ERROR, "descriptor 1 outcome")
     checker.equal(row_ends(scenario, waiting), frames, "descriptor 2 ends")
     checker.check()
+
+
+# ENABLE cleared around an out-of-order entry that yields
+
+YIELD_PUSH = 8000
+YIELD_RESTART = 17_000
+
+
+async def yield_cleared(dut, name, trials):
+    """The scenario of yield_scenario with the head pushed at YIELD_PUSH in
+    every frame. The first frame runs whole and gives
+    the frame time of the head's end record. In each later frame ENABLE is
+    cleared at (anchor, clocks): "frame" from T0, before the push, "push"
+    from the push's answer and "end" from that end record; then START_TIME
+    is set to the next sync and ENABLE set again at YIELD_RESTART. Returns
+    the scenario and (T0, clear, head end) of each trial."""
+    bench, scenario = await yield_scenario(dut, name)
+    _, waiting, head = YIELD_INDICES
+    first = bench.now() + 3000
+    await begin_ticks(scenario, [first + k * EARLY_PERIOD for k in range(len(trials) + 2)], aperiodic=True)
+    ticks = scenario.ticks
+    host = scenario.host
+
+    await bench.wait_until(ticks[0] + YIELD_PUSH)
+    await host.reg_write(REGS.APER_PUSH, head)
+    await bench.wait_until(ticks[0] + YIELD_RESTART)
+    head_end = [entry.tag for entry in await scenario.log.drain() if entry.index == head][-1] - ticks[0]
+
+    clears = []
+    for (anchor, clocks), t0, following in zip(trials, ticks[1:], ticks[2:]):
+        cleared = None
+        if anchor == "frame":
+            await bench.wait_until(t0 + clocks - WRITE_CLOCKS)
+            cleared = await bench.enable(aperiodic=True, on=False)
+        await bench.wait_until(t0 + YIELD_PUSH)
+        await host.reg_write(REGS.APER_PUSH, head)
+        if cleared is None:
+            base = bench.axi.last_write_time if anchor == "push" else t0 + head_end
+            await bench.wait_until(base + clocks - WRITE_CLOCKS)
+            cleared = await bench.enable(aperiodic=True, on=False)
+        await bench.wait_until(t0 + YIELD_RESTART)
+        await host.reg_write(REGS.START_TIME_LO, (following - 1) & 0xFFFFFFFF)
+        await host.reg_write(REGS.START_TIME_HI, (following - 1) >> 32)
+        await bench.enable(aperiodic=True)
+        clears.append(cleared)
+    await finish(scenario)
+    await scenario.collect()
+
+    # each trial from its ENABLE to the next
+    checker = scenario.checker
+    command = scenario.descriptors[waiting].command1
+    seen = []
+    for (anchor, clocks), t0, following, cleared in zip(trials, ticks[1:], ticks[2:], clears):
+        what = f"ENABLE cleared at {anchor} {clocks:+d}"
+        low, high = t0 - EARLY_PERIOD + YIELD_RESTART, following - EARLY_PERIOD + YIELD_RESTART
+        records = [entry for entry in scenario.log.entries if low <= entry.tag < high]
+        ordered = [entry.tag for entry in records if entry.code == REGS.EV_OUT_OF_ORDER and t0 <= entry.tag <= cleared]
+        checker.equal(len(ordered), 1, f"{what}: OUT_OF_ORDER records of the next instance before the clear")
+        late = [(REGS.event_name(entry.code), entry.index) for entry in records
+                if entry.tag > cleared and entry.index != head]
+        checker.equal(late, [], f"{what}: records after the clear")
+        ends = [entry.tag for entry in records if entry.index == head and entry.code == REGS.EV_END_COMPLETED]
+        checker.equal(len(ends), 1, f"{what}: head ends")
+        starts = [start - t0 for _, start, item in bench.starts()
+                  if t0 <= start < high and item.words and item.words[0].data == command]
+        checker.expect(len(starts) == 1 and starts[0] <= 1, f"{what}: descriptor 2 started at T0 + {starts}")
+        seen.append((t0, cleared, ends[0] if ends else None))
+    return scenario, seen
+
+
+@cocotb.test()
+async def enable_clear_swept_across_the_yield_of_an_out_of_order_entry(dut):
+    """ENABLE cleared while the next frame's out-of-order entry waits accepted, while it is withdrawn for the head,
+    while the head is offered and runs, and once the entry is accepted again: it never starts or ends, logs one
+    OUT_OF_ORDER record, and the head ends once."""
+    trials = [("frame", 5000)] + [("push", clocks) for clocks in range(9, 20)] + [("push", 300), ("end", 40)]
+    scenario, _ = await yield_cleared(dut, "enable_clear_swept_across_the_yield_of_an_out_of_order_entry", trials)
+    scenario.checker.check()
 
 
 # flushes that free the queue's places

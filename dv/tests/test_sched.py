@@ -596,6 +596,66 @@ async def write_start_time(host, time):
     await host.reg_write(REGS.START_TIME_HI, time >> 32)
 
 
+@cocotb.test()
+async def enable_clear_swept_across_an_early_offer_waiting_for_the_engine(dut):
+    """MINOR_COUNT 1 with descriptor 1 at offset 40 and descriptor 2 at 5000. The next frame's descriptor 1 is
+    offered as soon as descriptor 2 ends and waits while the health table takes descriptor 2's result. ENABLE is
+    cleared from 1 clock before to 8 after descriptor 2's end record, and set again for the next sync, late in
+    the frame or by the next host write: the offered entry never starts or ends, and every frame starts
+    descriptor 1 once at T0 + 40."""
+    rng = rng_for(16)
+    period = 20_000
+    restart = 17_000
+    trials = [(delta, again) for again in (False, True) for delta in range(-1, 9)]
+    bench, scenario = await open_scenario(dut, "enable_clear_swept_across_an_early_offer_waiting_for_the_engine",
+                                          minor_period=period, minor_count=1, gap=200, timeout=900)
+    good_rts(scenario, rng)
+    early, fixed = 1, 2
+    scenario.add(early, plain(scenario, 5, 1, log_success=True))
+    scenario.add(fixed, plain(scenario, 6, 1, bus=1, log_success=True))
+    scenario.schedule(0, early, 40)
+    scenario.schedule(0, fixed, 5000)
+    await scenario.load()
+    first = bench.now() + 3000
+    await begin_ticks(scenario, [first + k * period for k in range(len(trials) + 2)])
+    ticks = scenario.ticks
+    host = scenario.host
+
+    await bench.wait_until(ticks[0] + restart)
+    fixed_end = [entry.tag for entry in await scenario.log.drain() if entry.index == fixed][-1] - ticks[0]
+    clears = []
+    for (delta, again), t0, following in zip(trials, ticks[1:], ticks[2:]):
+        await bench.wait_until(t0 + fixed_end + delta - 2)
+        clears.append(await bench.enable(on=False))
+        if again:
+            await bench.enable()
+            continue
+        await bench.wait_until(t0 + restart)
+        await write_start_time(host, following - 1)
+        await bench.enable()
+    await finish(scenario)
+    await scenario.collect()
+
+    checker = scenario.checker
+    command = scenario.descriptors[early].command1
+    reached = set()
+    for (delta, again), t0, following, cleared in zip(trials, ticks[1:], ticks[2:], clears):
+        what = f"ENABLE cleared {delta:+d} from descriptor 2's end record{' and set again' if again else ''}"
+        low, high = t0 - period + restart, following - period + restart
+        records = [entry for entry in scenario.log.entries if low <= entry.tag < high]
+        ends = [entry.tag for entry in records if entry.index == fixed]
+        checker.equal(len(ends), 1, f"{what}: descriptor 2 ends")
+        reached.update(cleared - tag for tag in ends)
+        late = [(REGS.event_name(entry.code), entry.index) for entry in records
+                if entry.tag > cleared and entry.index != fixed]
+        checker.equal(late, [], f"{what}: records after the clear")
+        starts = [start - t0 for _, start, item in bench.starts()
+                  if t0 <= start < high and item.words and item.words[0].data == command]
+        checker.expect(len(starts) == 1 and abs(starts[0] - 40) <= 1, f"{what}: descriptor 1 started at T0 + {starts}")
+    checker.expect(set(range(1, 7)) <= reached, f"clears after descriptor 2's end record {sorted(reached)}")
+    checker.check()
+
+
 async def long_message_frames(dut, name, seed):
     """Three minor frames of 12000 clocks with three one-word BC-RTs each, the
     first of frame 0 a 32-word RT-BC (descriptor 0) at offset 100 that
