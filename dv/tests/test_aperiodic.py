@@ -865,6 +865,18 @@ async def enable_clear_swept_across_the_yield_of_an_out_of_order_entry(dut):
     scenario.checker.check()
 
 
+@cocotb.test()
+async def enable_clear_swept_across_the_offer_after_a_yield(dut):
+    """ENABLE cleared from 1 clock before to 8 after the head's end record, while the out-of-order entry that
+    yielded to the head is offered again and waits for the retry engine: the entry never starts or ends and
+    logs no second OUT_OF_ORDER record."""
+    trials = [("end", clocks) for clocks in range(-1, 9)]
+    scenario, seen = await yield_cleared(dut, "enable_clear_swept_across_the_offer_after_a_yield", trials)
+    reached = {cleared - end for _, cleared, end in seen if end is not None}
+    scenario.checker.expect(set(range(1, 7)) <= reached, f"clears after the head's end record {sorted(reached)}")
+    scenario.checker.check()
+
+
 # flushes that free the queue's places
 
 LONG_OFFSET = 2000
