@@ -104,7 +104,10 @@ Scheduler to retry engine
   When an aperiodic head fits while an early entry waits, ``ep_sched``
   withdraws the entry with requeue, so it ends nowhere, and offers it again
   from the slot once the head has been taken. Its ``OUT_OF_ORDER`` record is
-  written at the first acceptance only. An end record without bus activity
+  written at the first acceptance only: the slot marks the held entry as
+  logged (``slot_ordered_q``) and each offer carries a copy of that mark, so
+  a drop that empties the slot while the offer waits does not log it again.
+  An end record without bus activity
   fits only with ``EndRoom`` (64) clocks of room, which covers its pass and
   the entry's new acceptance.
 * ``busy`` is high from acceptance until the end report has been taken.

@@ -97,6 +97,8 @@ module ep_sched
   offset_t offer_offset_d;
   logic offer_out_of_order_q;
   logic offer_out_of_order_d;
+  logic offer_logged_q;
+  logic offer_logged_d;
   logic offer_drop_q;
   logic offer_drop_d;
 
@@ -316,6 +318,7 @@ module ep_sched
     offer_epoch_d = offer_epoch_q;
     offer_offset_d = offer_offset_q;
     offer_out_of_order_d = offer_out_of_order_q;
+    offer_logged_d = offer_logged_q;
     offer_drop_d = offer_drop_q;
 
     if (slot_take) begin
@@ -334,6 +337,7 @@ module ep_sched
       offer_epoch_d = slot.epoch;
       offer_offset_d = slot.offset;
       offer_out_of_order_d = slot.out_of_order;
+      offer_logged_d = slot_ordered_q;
       offer_drop_d = 1'b0;
     end else if (head_take) begin
       offer_valid_d = 1'b1;
@@ -351,13 +355,15 @@ module ep_sched
       offer_epoch_d = epoch;
       offer_offset_d = '0;
       offer_out_of_order_d = 1'b0;
+      offer_logged_d = 1'b0;
       offer_drop_d = 1'b0;
     end else if (offer_valid_q && !offer_aperiodic_q && (offer_class == ENTRY_DROP)) begin
       offer_drop_d = 1'b1;
     end
   end
 
-  // a held entry's run, accepted again after it yielded to a head, logs out of order once
+  // a held entry logs out of order at its first acceptance only, and each offer
+  // keeps that mark, since a drop clears it from the slot while the offer waits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_ordered_q <= 1'b0;
@@ -525,7 +531,7 @@ module ep_sched
       };
     end
 
-    if (accept && (offer_q.kind == OFFER_RUN) && offer_out_of_order_q && !slot_ordered_q) begin
+    if (accept && (offer_q.kind == OFFER_RUN) && offer_out_of_order_q && !offer_logged_q) begin
       order_valid_d = 1'b1;
       order_event_d = '{
           code: EV_OUT_OF_ORDER,
@@ -546,6 +552,7 @@ module ep_sched
       offer_epoch_q <= '0;
       offer_offset_q <= '0;
       offer_out_of_order_q <= 1'b0;
+      offer_logged_q <= 1'b0;
       offer_drop_q <= 1'b0;
       flight_q <= 1'b0;
       flight_first_q <= 1'b0;
@@ -577,6 +584,7 @@ module ep_sched
       offer_epoch_q <= offer_epoch_d;
       offer_offset_q <= offer_offset_d;
       offer_out_of_order_q <= offer_out_of_order_d;
+      offer_logged_q <= offer_logged_d;
       offer_drop_q <= offer_drop_d;
       flight_q <= flight_d;
       flight_first_q <= flight_first_d;
@@ -636,6 +644,8 @@ module ep_sched
              && (flight_epoch_q == slot.epoch))
   `EP_ASSERT(NoTakeWhileHeld_A, slot_held_q |-> !slot_take)
   `EP_ASSERT(OrderedOnlyInSlot_A, slot_ordered_q |-> slot_valid && slot.out_of_order)
+  `EP_ASSERT(LoggedOfferOutOfOrder_A,
+             offer_valid_q && offer_logged_q |-> !offer_aperiodic_q && offer_out_of_order_q)
   `EP_ASSERT(NextFrameOfferShort_A,
              offer_valid_o && !$past(offer_valid_o) && !offer_o.aperiodic
              && (offer_o.kind == OFFER_RUN) && (offer_class == ENTRY_AHEAD)

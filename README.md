@@ -570,7 +570,7 @@ unless a row says otherwise.
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or accepted ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
 | A tick that comes earlier than `MINOR_PERIOD` in the 13 clocks in which an aperiodic head takes the place of a waiting next-frame entry makes that entry late: by up to 9 clocks when the head is withdrawn, and by the whole head message when the head was 6 clocks or less from its start (measured in `test_aperiodic.early_tick_swept_across_a_head_taking_the_entrys_place`, each late start logged as `LATE_START`) | the retry engine holds one message at a time, and an armed start that close to the pins is not withdrawn; the specification states both bounds |
 | The frame model does not hold the immediate end of an aperiodic head or of a flushed entry until `E + 64 <= L`, so `test_aperiodic.never_fits_heads_pushed_just_before_each_tick` and `heads_flushed_just_before_each_tick` check those records against the log directly | the model predicts such a record up to 72 clocks early where it falls in a frame's last clocks, which the log check's window absorbs elsewhere |
-| An out-of-order entry of the next frame that yielded to an aperiodic head logs a second `OUT_OF_ORDER` record when `CTRL.ENABLE` is cleared in the 6 clocks in which its new offer waits for the retry engine (`test_aperiodic.enable_clear_swept_across_the_offer_after_a_yield`, in `dv/known_failures.txt`). The entry is still dropped without a start or an end | the drop clears the lookahead slot's record that the entry was logged while the offer still waits, and the acceptance that follows the drop logs the entry again |
+| An entry of the next frame with a descriptor error still ends as `DESC_ERROR` when `CTRL.ENABLE` is cleared in the 6 clocks in which its early offer waits for the retry engine (after a message with health events), although the specification ends it so only when it was accepted before the clear (found by sweeping the clear clock by clock; no test in the suite) | the drop reaches the retry engine one clock after it has chosen the entry's end from its descriptor check. The host cannot see the acceptance, and the entry never starts |
 | The stuck-line tests of the bus controller drive the held line from the testbench's noise source, so its pin check of invariant 1 does not see it as a response, and the tests bound the starts themselves | the pin check holds a response until the line goes idle and cannot end it at the decoder's length limit |
 | The reference model counts a scheduled message as in progress for `FRAME_OVERRUN` only up to its last word's End or `D`, while the block counts it up to 25 clocks after its last response's line goes idle, or to `D + 87` (measured by sweeping a tick clock by clock, the specification states it) | no test places a tick in that window, so the model was not changed |
 | A noise onset shortly before a retry's gap release delays the retry by up to the 193-clock decision time, and by up to about 391 clocks while the line stays active past it | invariant 1 requires the hold; the retry-timing target is met only where no onset falls in that window |
