@@ -5,7 +5,7 @@ exact at the full jitter limit, and it states every time point as the chip
 time of the cycle in which a level is first present at the pins.
 """
 
-from bisect import bisect_right
+from bisect import bisect_left, bisect_right
 from dataclasses import dataclass, replace
 import math
 
@@ -23,6 +23,11 @@ WORD_END = 1184
 BIT_START = 96
 # a status word and 32 data words, from S of the first sync
 RESPONSE_LIMIT = 42272
+QUARTER_BIT = 16
+# ends of a level held after a parity bit, from End: before the first the
+# word has a bit-count error, from the second on it has none
+HELD_FLAGGED = 64
+HELD_CLEAR = 70
 
 # fixed latencies the decoder states for its outputs
 INPUT_LATENCY = 6
@@ -52,6 +57,9 @@ class ExpectedWord:
     full_length: bool
     end_allowed: bool = True
     synced: bool = True
+    # cycle at which a bus level held from the word's End ends, when that
+    # level spares the word its bit-count error
+    held_until: float | None = None
 
 
 @dataclass
@@ -241,7 +249,9 @@ class Reference:
         error and no End past the limit, and no later sync is confirmed. A
         sync still being decided after the last word handed over is a word in
         progress too: it is handed over unconfirmed, with the new sync's tag
-        once its crossing has reached the decoder and the last word's before."""
+        once its crossing has reached the decoder and the last word's before.
+        A level held from the last word's End is such a sync's first half,
+        timed from End, until it would end the hold as longer than LEVEL_MAX."""
         kept = self.words[:first_word]
         for word in self.words[first_word:]:
             if word.tag + CONFIRM_DELAY >= limit:
@@ -259,6 +269,12 @@ class Reference:
                                     end_allowed=word.tag + WORD_END + END_DELAY < limit))
                 break
             kept.append(word)
+        else:
+            last = kept[-1] if len(kept) > first_word else None
+            if last is not None and last.held_until is not None and last.held_until > limit \
+                    and last.tag + WORD_END + LEVEL_MAX + INPUT_LATENCY + 2 >= limit:
+                kept.append(replace(last, data=None, manchester=None, parity=None, bit_count=1,
+                                    full_length=False, end_allowed=False, synced=False, held_until=None))
         self.words = kept
 
     def _decision(self, index, onset, first_mid_sync, idle):
@@ -336,8 +352,18 @@ class Reference:
             else:
                 values.append(1 if first == HIGH else 0)
 
-        long_word = (not short and slots[END_SLOT] != IDLE
-                     and self._contiguous_sync(mid_sync, slots) is None)
+        tag = self.clock.cycle(mid_sync)
+        long_word = False
+        unsure = False
+        held_until = None
+        if not short and slots[END_SLOT] != IDLE and self._contiguous_sync(mid_sync, slots) is None:
+            level_end = self._level_end(mid_sync)
+            if level_end != math.inf:
+                level_end = self.clock.cycle(level_end)
+            long_word = level_end < tag + WORD_END + HELD_FLAGGED
+            unsure = not long_word and level_end < tag + WORD_END + HELD_CLEAR
+            if not long_word and not unsure:
+                held_until = level_end
 
         data = None
         parity = None
@@ -349,22 +375,52 @@ class Reference:
 
         if short or long_word:
             bit_count = 1
-        elif manchester:
+        elif manchester or unsure:
             bit_count = None
         else:
             bit_count = 0
-        if (short or long_word) and not manchester:
+        if (short or long_word or unsure) and not manchester:
             manchester = None
-        if manchester or short or long_word or parity:
+        if manchester or short or long_word or unsure or parity:
             data = None
 
         return ExpectedWord(
-            tag=self.clock.cycle(mid_sync),
+            tag=tag,
             command=command,
             data=data,
             manchester=manchester,
             parity=parity,
             bit_count=bit_count,
             contiguous=contiguous,
-            full_length=not short and not long_word,
+            full_length=not short and not long_word and not unsure,
+            held_until=held_until,
         )
+
+    def _level_end(self, mid_sync):
+        """Pin time at which the bus level that the line shows at the end of
+        the quarter bit after the parity bit ends, or inf. An idle stretch
+        shorter than a quarter bit between two levels does not end the line's
+        activity: between opposite levels it is a crossing at its middle, and
+        between equal ones the level goes on."""
+        quarter_end = math.floor(mid_sync) + WORD_END + QUARTER_BIT
+        index = bisect_left(self.starts, quarter_end) - 1
+        if self.runs[index][1] == IDLE:
+            if not self._bridged(index):
+                return self.runs[index][0]
+            index += 1
+        level = self.runs[index][1]
+        while index + 1 < len(self.runs):
+            start, following = self.runs[index + 1]
+            if following != IDLE:
+                return start
+            if not self._bridged(index + 1):
+                return start
+            if self.runs[index + 2][1] != level:
+                return start + self._length(index + 1) / 2
+            index += 2
+        return math.inf
+
+    def _bridged(self, index):
+        """An idle run shorter than a quarter bit with a bus level on each side."""
+        return (0 < index < len(self.runs) - 1 and self._length(index) < QUARTER_BIT
+                and self.runs[index - 1][1] != IDLE and self.runs[index + 1][1] != IDLE)

@@ -6,14 +6,16 @@ import random
 import cocotb
 
 from dec_bench import log_report
-from dec_ref import RESPONSE_LIMIT, Reference
-from line import HIGH, LOW, Word
+from dec_ref import FOLLOWED_DELIVERY, HELD_CLEAR, HELD_FLAGGED, RESPONSE_LIMIT, WORD_END, Reference
+from line import CLOCK_PS, HIGH, LOW, Word, off_edge
 from patterns import PLAIN_CASES, RATES, run_pattern
 from test_dec import JITTER_PS, response_words, start
 
 LONGEST_WORDS = 33
 LONGEST_RESPONSES = 4
 STUCK_CLOCKS = (80_000, 120_000)
+# ends of levels after a crossing at the jitter limit, in clocks from End
+HELD_SWEEP = range(58, 73)
 
 
 def response_lengths(bench):
@@ -72,17 +74,53 @@ def limit_figures(bench, line, name):
     return len(cut)
 
 
-async def run_cut(bench, line, name, tail_clocks=400):
-    """Drives a line with one response that reaches the limit and returns
-    the names of the cases that failed, so that every case of a test runs."""
+def held_word_errors(bench, line, name):
+    """Counts the words that a held level follows and that are not handed
+    over at End + 83 without a bit-count error, Manchester errors or not."""
+    reference = Reference(line.events(), bench.clock)
+    seen = {}
+    for word in bench.words:
+        seen.setdefault(word["tag"], word)
+    errors = 0
+    for expected in reference.words:
+        if expected.held_until is None or not expected.full_length:
+            continue
+        word = seen.get(expected.tag)
+        due = expected.tag + WORD_END + FOLLOWED_DELIVERY
+        if word is None or word["bit_count"] or word["cycle"] != due:
+            bench.dut._log.error(f"{name}: word of S {expected.tag:#x} seen as {word}, "
+                                 f"expected at {due:#x} with no bit-count error")
+            errors += 1
+    return errors
+
+
+async def run_line(bench, line, name, tail_clocks=400, hand_over=True):
+    """Drives a line and returns the names of the cases that failed, so
+    that every case of a test runs. The hand-over of words that a held
+    level follows is checked unless hand_over is false."""
     bench.clear()
     await bench.drive(line, tail_clocks)
     report = bench.check(line)
     log_report(bench.dut, name, report)
+    late = held_word_errors(bench, line, name) if hand_over else 0
+    return [name] if report.errors or late else []
+
+
+async def run_cut(bench, line, name, tail_clocks=400):
+    """As run_line, for a line with one response that reaches the limit."""
+    failed = await run_line(bench, line, name, tail_clocks)
     if limit_figures(bench, line, name) != 1:
         bench.dut._log.error(f"{name}: one response must reach the limit")
         return [name]
-    return [name] if report.errors else []
+    return failed
+
+
+def end_into(word, level, crossing):
+    """Sets the last data bit so that the word's last half-bit is opposite
+    to the level that follows it, or equal to it."""
+    if (word.half_bits()[-1] != level) != crossing:
+        word.data ^= 1
+    return word
 
 
 def check_cases(failed):
@@ -163,9 +201,10 @@ async def word_in_progress_at_the_limit(dut):
 @cocotb.test()
 async def stuck_line_after_one_bit(dut):
     """A command or data sync and one data bit, then the line stuck high or
-    low for 80,000 to 120,000 clocks. The word has Manchester errors and a
-    bit-count error, receiving and the hold end at the limit, nothing is
-    reported until the line goes idle, and the next response decodes."""
+    low for 80,000 to 120,000 clocks. The level lasts past End + 70, so the
+    word is handed over at End + 83 with Manchester errors and no bit-count
+    error. Receiving and the hold end at the limit, nothing is reported
+    until the line goes idle, and the next response decodes."""
     bench, rng = await start(dut)
     failed = []
     for index, level in enumerate((HIGH, LOW, HIGH, LOW)):
@@ -183,8 +222,9 @@ async def stuck_line_after_one_bit(dut):
 @cocotb.test()
 async def stuck_line_never_idle(dut):
     """A sync and one data bit, then the line stuck for the 70,000 clocks
-    to the end of the test. Receiving and the hold end at the limit and
-    stay low."""
+    to the end of the test. The word is handed over at End + 83 with no
+    bit-count error, and receiving and the hold end at the limit and stay
+    low."""
     bench, rng = await start(dut)
     line = bench.line()
     line.response([Word(True, rng.randrange(1 << 16), bits=1)])
@@ -195,10 +235,13 @@ async def stuck_line_never_idle(dut):
 @cocotb.test()
 async def word_into_stuck_line(dut):
     """Valid words followed with no idle by a line stuck high or low. The
-    level after the last parity bit is neither a quiet line nor a sync, so
-    that word has a bit-count error. The line goes idle after 100 to 3,000
-    clocks, or is stuck past the limit after a status word and 32 data
-    words."""
+    level lasts past End + 70, so the last word of each response is handed
+    over at End + 83 with no bit-count error. The line goes idle after 100
+    to 3,000 clocks, or is stuck past the limit after a status word and 32
+    data words, the level continuing the last parity half or beginning with
+    a crossing. The limit then falls while the level can still be the first
+    half of a sync, so a further word is handed over with a bit-count error
+    and no End."""
     bench, rng = await start(dut)
     line = bench.line()
     for _ in range(12):
@@ -206,17 +249,68 @@ async def word_into_stuck_line(dut):
         line.response(response_words(rng, rng.randint(1, 4)))
         line.stuck(rng.choice((HIGH, LOW)), rng.uniform(100, 3000))
     line.idle(400)
-    bench.clear()
-    await bench.drive(line)
-    report = bench.check(line)
-    log_report(dut, "words into a stuck line", report)
-    failed = ["words into a stuck line"] if report.errors else []
+    failed = await run_line(bench, line, "words into a stuck line")
+
     for level in (HIGH, LOW):
-        line = bench.line()
-        line.response(response_words(rng, LONGEST_WORDS))
-        line.stuck(level, rng.randint(*STUCK_CLOCKS))
-        line.idle(2000)
-        line.response(response_words(rng, 1))
+        for crossing in (False, True):
+            line = bench.line()
+            words = response_words(rng, LONGEST_WORDS)
+            end_into(words[-1], level, crossing)
+            line.response(words)
+            line.stuck(level, rng.randint(*STUCK_CLOCKS))
+            line.idle(2000)
+            line.response(response_words(rng, 1))
+            line.idle(400)
+            how = "after a crossing" if crossing else "from the parity half"
+            failed += await run_cut(bench, line, f"33 words into a line stuck {level_name(level)} {how}")
+
+    check_cases(failed)
+
+
+def held_band(bench, cases, name):
+    """Logs, for each sign of the crossing, the longest level that was
+    flagged, the shortest that was not, and the hand-over of the words
+    that were not, all in clocks from End."""
+    seen = {}
+    for word in bench.words:
+        seen.setdefault(word["tag"], word)
+    for sign in (-1, 1):
+        words = [(clocks, tag, seen[tag]) for case_sign, clocks, tag in cases if case_sign == sign and tag in seen]
+        flagged = [clocks for clocks, _, word in words if word["bit_count"]]
+        clear = [clocks for clocks, _, word in words if not word["bit_count"]]
+        hand_over = [word["cycle"] - tag - WORD_END for _, tag, word in words if not word["bit_count"]]
+        bench.dut._log.info(
+            f"RESULT {name}, crossing {sign * JITTER_PS // 1000:+d} ns: levels to End + {HELD_SWEEP.start} "
+            f"to {HELD_SWEEP.stop - 1}, flagged up to End + {max(flagged, default=None)}, not flagged from "
+            f"End + {min(clear, default=None)}, handed over at End + {min(hand_over, default=None)} to "
+            f"{max(hand_over, default=None)} (specified: flagged before End + {HELD_FLAGGED}, not from "
+            f"End + {HELD_CLEAR}, handed over at End + {FOLLOWED_DELIVERY})")
+
+
+@cocotb.test()
+async def held_level_after_a_crossing_at_the_jitter_limit(dut):
+    """A data word followed by a high or low level that begins with a
+    crossing 120 ns early or late and ends 58 to 72 clocks after End, from a
+    nominal sender and one 0.1 % fast and slow. A level that ends before
+    End + 64 gives a bit-count error and one that lasts to End + 70 gives
+    none."""
+    bench, rng = await start(dut)
+    failed = []
+    for rate in (1.0, 1.001, 0.999):
+        line = bench.line(rate=rate)
+        cases = []
+        for sign in (-1, 1):
+            for level in (HIGH, LOW):
+                for clocks in HELD_SWEEP:
+                    line.idle(300 + rng.random())
+                    mid_sync = line.response([end_into(Word(False, rng.randrange(1 << 16)), level, True)])[0]
+
+                    # the level ends a whole number of clocks after End (S + 1184) at any rate
+                    line.stuck(level, (mid_sync - line.now) / CLOCK_PS + WORD_END + clocks)
+                    line.transitions[-1][0] += sign * JITTER_PS
+                    cases.append((sign, clocks, bench.clock.cycle(bench.clock.clocks(off_edge(mid_sync)))))
         line.idle(400)
-        failed += await run_cut(bench, line, f"33 words into a line stuck {level_name(level)}")
+        name = f"levels after a crossing at the jitter limit at rate {rate}"
+        failed += await run_line(bench, line, name, hand_over=False)
+        held_band(bench, cases, name)
     check_cases(failed)
