@@ -343,7 +343,10 @@ class RtBench:
             wanted = [(sync, value, True) for sync, value in reply.words]
             if reply.cut is None:
                 check.equal(words, wanted, f"{what}: words")
-                if reply.late:
+                if reply.late and reply.held:
+                    check.expect(abs(start - reply.start) <= 1,
+                                 f"{what}: reply held by its own response started at {start}")
+                elif reply.late:
                     self.late_starts.append((reply.onset, start))
                     latest = reply.onset + SYNC_DECISION
                     check.expect(reply.start + 2 <= start <= latest,

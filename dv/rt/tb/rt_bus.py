@@ -100,7 +100,7 @@ class Source:
         from level, reaching the pins in cycle start."""
         timed = level_train(self.line_ps(start), widths, level)
         self.tasks.append(cocotb.start_soon(self.drivers[bus].play(timed)))
-        return [Activity(bus, start, start + sum(widths))]
+        return [Activity(bus, start, start + sum(widths), level_end=start + widths[0])]
 
 
 class BusController(Source):

@@ -22,6 +22,12 @@ HOLD_SURE = 30
 SYNC_DECISION = 193
 WORD_END = WORD - MID_SYNC
 QUARTER_BIT = 16
+# end of a level after a parity bit, from End, that spares the word its
+# bit-count error
+HELD_CLEAR = 70
+RESPONSE_END = 19
+# a status word and 32 data words, from S of the response's first word
+RESPONSE_LIMIT = 42272
 
 # outcome codes
 OK = 0
@@ -120,6 +126,8 @@ class RxWord:
     data: int
     valid: bool = True
     source: str = "bc"
+    # end of the decoder's response when a held level follows the word
+    response_end: int = None
 
     @property
     def delivery(self):
@@ -132,6 +140,8 @@ class Activity:
     bus: int
     start: int
     end: int
+    # end of its first bus level, where that level is longer than a bit
+    level_end: int = None
 
     @property
     def delivery(self):
@@ -160,6 +170,8 @@ class Reply:
     p: int = 0
     resp_delay: int = 0
     onset: int = None
+    # held by the rest of its own response, so started when that ends
+    held: bool = False
 
     @property
     def end(self):
@@ -226,6 +238,7 @@ class Message:
     status: int = 0
     late: bool = False
     onset: int = None
+    hold_end: int = None
     saved_me_bcr: tuple = (False, False)
     saved_last_command: tuple = (0, False)
 
@@ -354,14 +367,31 @@ class RtModel:
     @staticmethod
     def mark_followed_words(events):
         """A word whose line is not quiet for a quarter bit after its parity
-        bit, and whose activity forms no sync, has a bit-count error."""
-        for word in events:
-            if not isinstance(word, RxWord) or not word.valid:
+        bit, and whose activity forms no sync, has a bit-count error, unless
+        that activity holds its first bus level until End + 70 or later. The
+        decoder then takes the level for the rest of the word's response,
+        which ends when the line goes idle or at the length limit from the
+        response's first S."""
+        words = [event for event in events if isinstance(event, RxWord)]
+        for word in words:
+            if not word.valid:
                 continue
             end = word.s + WORD_END
-            if any(isinstance(other, Activity) and other.bus == word.bus
-                   and end <= other.start < end + QUARTER_BIT for other in events):
-                word.valid = False
+            for other in events:
+                if not (isinstance(other, Activity) and other.bus == word.bus
+                        and end <= other.start < end + QUARTER_BIT):
+                    continue
+                if other.level_end is None or other.level_end < end + HELD_CLEAR:
+                    word.valid = False
+                    continue
+                first = word
+                while True:
+                    before = [earlier for earlier in words if earlier.bus == word.bus
+                              and abs(earlier.s - (first.s - WORD)) <= CONTIGUOUS_SLACK]
+                    if not before:
+                        break
+                    first = before[0]
+                word.response_end = min(other.end + RESPONSE_END, first.s + RESPONSE_LIMIT)
 
     def sync_before(self, msg, time):
         """A word still to be delivered on the message's bus that ends it
@@ -403,7 +433,8 @@ class RtModel:
                 break
 
     def reply_start(self, msg):
-        return msg.p + msg.resp_delay - MID_SYNC
+        start = msg.p + msg.resp_delay - MID_SYNC
+        return start if msg.hold_end is None else max(start, msg.hold_end)
 
     def activity(self, event):
         # the decoder may decide that activity forms no sync well before one
@@ -480,7 +511,7 @@ class RtModel:
         msg.received.append(word.data)
         msg.next_s = word.s + WORD
         if len(msg.received) == msg.expected:
-            self.received_all(msg, word.s)
+            self.received_all(msg, word)
 
     def status_of_sender(self, msg, word):
         if word.s > msg.q:
@@ -536,11 +567,15 @@ class RtModel:
         if msg.expected:
             msg.phase = "rx"
         else:
-            self.received_all(msg, word.s)
+            self.received_all(msg, word)
 
-    def received_all(self, msg, last_s):
-        msg.p = last_s + SYNC_TO_PARITY
+    def received_all(self, msg, word):
+        msg.p = word.s + SYNC_TO_PARITY
         msg.phase = "wait"
+        start = self.reply_start(msg)
+        if word.response_end is not None and word.response_end > start:
+            msg.hold_end = word.response_end
+            msg.late = word.response_end > start + 1
 
     def reply_words(self, msg):
         cmd = msg.cmd
@@ -576,7 +611,7 @@ class RtModel:
             msg.status = 0
             return
         msg.reply = Reply(msg.bus, start, words, late=msg.late, p=msg.p, resp_delay=msg.resp_delay,
-                          onset=msg.onset)
+                          onset=msg.onset, held=msg.hold_end is not None)
         self.replies.append(msg.reply)
         self.last_status = msg.status
         msg.phase = "tx"

@@ -5,13 +5,19 @@ from bus import HIGH, LOW, PERIOD_PS, SYNC_HALF, segments_to_edges, word_segment
 from rt_bench import find_scopes, open_bench
 from rt_buffers import SINGLE, Config
 from rt_bus import cmd, data
-from rt_model import Activity, RxWord
+from rt_model import RESPONSE_END, RESPONSE_LIMIT, SYNC_DECISION, WORD_END, Activity, RxWord
 from test_rt_supersede import decoder_of_bus
 
 ADDRESS = 21
 OTHER = 7
-RESPONSE_LIMIT = 42_272
 STUCK_CLOCKS = (80_000, 120_000)
+# a level held from a word's End can be a sync half until the decoder ends
+# its hold as longer than 123 clocks
+HELD_SYNC_DECIDED = 131
+# decoder hand-over after End, input latency and echo blanking tail
+HAND_OVER = 83
+INPUT_LATENCY = 6
+BLANK_TAIL = 64
 RECEIVE_BUFFER = 0x300
 TRANSMIT_BUFFER = 0x340
 
@@ -19,7 +25,10 @@ TRANSMIT_BUFFER = 0x340
 def send_then_stuck(source, bus, words, s, level, clocks, last_bits=None):
     """Words from s on, the last one cut after last_bits data bits when
     given, and then with no idle the line held at one level for a number
-    of clocks. Returns the decoder's words and the stuck stretch."""
+    of clocks. Returns the decoder's words and the stuck stretch. When the
+    length limit falls while the level can still be the first half of a
+    sync, the decoder hands over a further word with the last one's tag and
+    a bit-count error."""
     segments = []
     records = []
     for k, word in enumerate(words):
@@ -33,7 +42,21 @@ def send_then_stuck(source, bus, words, s, level, clocks, last_bits=None):
     timed = [(start_ps + offset * PERIOD_PS, value) for offset, value in segments_to_edges(segments)]
     source.tasks.append(cocotb.start_soon(source.drivers[bus].play(timed)))
     onset = s - SYNC_HALF
-    return records + [Activity(bus, onset + sent, onset + sent + clocks)]
+    stuck = Activity(bus, onset + sent, onset + sent + clocks, level_end=onset + sent + clocks)
+    last = records[-1]
+    end = last.s + WORD_END
+    limit = s + RESPONSE_LIMIT
+    if last.valid and end + HAND_OVER < limit <= min(end + HELD_SYNC_DECIDED, stuck.end):
+        records.append(RxWord(bus, last.s, last.sync, last.data, False, source.name))
+    return records + [stuck]
+
+
+def ending_into(word, level, crossing):
+    """Sets the last data bit so that the word's last half-bit is opposite
+    to the level that follows it, or equal to it."""
+    if (word_segments(word.data, word.sync)[-1][0] != level) != crossing:
+        word.data ^= 1
+    return word
 
 
 async def record(dut, signal, changes):
@@ -44,40 +67,49 @@ async def record(dut, signal, changes):
 
 
 class BusAWatch:
-    """hold_o and receiving_o of the decoder of bus A, and the starts of the
-    block's transmissions on bus A."""
+    """hold_o and receiving_o of the decoder of bus A, and the block's
+    transmissions on bus A."""
 
     def __init__(self, bench, decoder):
         self.bench = bench
         self.hold = []
         self.receiving = []
-        self.starts = []
+        self.sent = []
         cocotb.start_soon(record(bench.dut, decoder.hold_o, self.hold))
         cocotb.start_soon(record(bench.dut, decoder.receiving_o, self.receiving))
         bench.pins.monitors[0].listeners.append(
-            lambda item: self.starts.append(bench.timebase.cycle(item.start_ps)))
+            lambda item: self.sent.append((bench.timebase.cycle(item.start_ps), bench.timebase.cycle(item.end_ps))))
 
     def clear(self):
         self.hold.clear()
         self.receiving.clear()
-        self.starts.clear()
+        self.sent.clear()
 
     def check(self, name, s, idle):
         """Receiving and the hold end at the limit after S of the stuck
-        response's sync and stay low until the line goes idle."""
+        response's sync and stay low until the line goes idle. The decoder
+        listens again 64 clocks after each transmission of the block on bus
+        A and takes the level still on the line for an onset, which holds
+        for one sync decision time and forms no sync."""
         check = self.bench.checker
         figures = []
+        onsets = [end + BLANK_TAIL for start, end in self.sent if s < start and end + BLANK_TAIL < idle]
         for what, changes in (("receiving", self.receiving), ("hold", self.hold)):
-            falls = [cycle for cycle, value in changes if not value and s < cycle <= idle]
-            rises = [cycle for cycle, value in changes if value and s + 100 < cycle <= idle + 19]
-            fall = falls[0] if falls else None
+            span = [(cycle, value) for cycle, value in changes if s < cycle <= idle + RESPONSE_END]
+            fall = next((cycle for cycle, value in span if not value), None)
             figures.append(f"{what} low from S + {None if fall is None else fall - s}")
             check.expect(fall is not None and abs(fall - s - RESPONSE_LIMIT) <= 1,
                          f"{name}: {what} fell at {fall}, S {s} + {RESPONSE_LIMIT} expected")
-            check.expect(not rises and len(falls) <= 1,
-                         f"{name}: {what} of bus A changed after the limit, before idle: "
-                         f"{[(cycle - s, value) for cycle, value in changes if s < cycle <= idle + 19]}")
-        sent = ", ".join(f"S + {start - s}" for start in self.starts if s < start <= idle) or "none"
+            later = [(cycle, value) for cycle, value in span if fall is not None and cycle > fall]
+            wanted = onsets if what == "hold" else []
+            pairs = zip(later[0::2], later[1::2], wanted)
+            check.expect(len(later) == 2 * len(wanted) and all(
+                rise[1] and not drop[1] and onset <= rise[0] <= onset + INPUT_LATENCY
+                and abs(drop[0] - onset - SYNC_DECISION) <= 1 for rise, drop, onset in pairs),
+                f"{name}: {what} of bus A changed after the limit, before idle: "
+                f"{[(cycle - s, value) for cycle, value in later]}, expected only a hold of one sync "
+                f"decision time from S + {[onset - s for onset in wanted]}")
+        sent = ", ".join(f"S + {start - s}" for start, _ in self.sent if s < start <= idle) or "none"
         self.bench.dut._log.info(f"RESULT {name}: " + ", ".join(figures)
                                  + f", line idle at S + {idle - s} (limit S + {RESPONSE_LIMIT}), "
                                  + f"starts of the block on bus A before idle: {sent}")
@@ -139,25 +171,35 @@ async def other_sender_stuck_on_bus_a(dut):
 @cocotb.test()
 async def receive_into_stuck_bus_a(dut):
     """A receive command for this RT on bus A with 4 or 32 data words, the
-    last one followed with no idle by the line stuck high or low. That word
-    has a bit-count error, so the message ends as DATA_ERROR with no reply.
-    Bus A's decoder ends the response at the limit from the command's S. A
-    command on bus B while the line is stuck shows ME, and one on bus A
-    after the line goes idle is served."""
+    last one followed with no idle by the line stuck high or low, the level
+    continuing the parity bit's second half or beginning with a crossing.
+    The level lasts past End + 70, so the last word is valid and stored,
+    and bus A's decoder takes the level for the rest of the response and
+    ends it at the limit from the command's S. With 4 words the reply is
+    held until then, starts on the stuck line with ME clear and ends the
+    message as LATE_REPLY. With 32 words the limit falls while the level
+    can still be the first half of a sync, so a further word with a
+    bit-count error ends the message as WORD_COUNT with no reply, and the
+    words stay in the buffer uncommitted. A transmit status word mode code
+    on bus B while the line is stuck shows ME as the message left it, and
+    one on bus A after the line goes idle is served."""
     bench, watch = await open_stuck_bench(dut)
     rng = bench.random
-    for count in (4, 32):
+    for count, outcome in ((4, "LATE_REPLY"), (32, "WORD_COUNT")):
         for level in (HIGH, LOW):
-            name = f"receive of {count} words into bus A stuck {level_name(level)}"
+            crossing = (level == HIGH) == (count == 4)
+            how = "after a crossing" if crossing else "from the parity half"
+            name = f"receive of {count} words into bus A stuck {level_name(level)} {how}"
             s = bench.soon()
             watch.clear()
             words = [cmd(ADDRESS, 0, 3, count & 31)] + [data(rng.randrange(0x10000)) for _ in range(count)]
+            ending_into(words[-1], level, crossing)
             stuck = bench.send(send_then_stuck(bench.bc, 0, words, s, level, rng.randint(*STUCK_CLOCKS)))
             idle = stuck[-1].end
             bench.send(bench.bc.mode(1, s + RESPONSE_LIMIT + 10_000, ADDRESS, 2))
             bench.send(bench.bc.mode(0, idle + 2000, ADDRESS, 2))
             ends = await bench.check_round()
-            bench.expect_outcomes(ends, ["DATA_ERROR", "OK", "OK"], name)
+            bench.expect_outcomes(ends, [outcome, "OK", "OK"], name)
             watch.check(name, s, idle)
             await bench.check_words(RECEIVE_BUFFER, 32)
     bench.finish()
