@@ -587,12 +587,27 @@ which must be handed over with a bit-count error and no End.
 ``test_dec_limit.stuck_line_after_one_bit`` follows a sync and one data bit
 with a line stuck high or low for 80,000 to 120,000 clocks, and
 ``test_dec_limit.stuck_line_never_idle`` with one that is still stuck when
-the test ends. In all of these, receiving and the hold must end at the limit
-within one clock, and no sync, word or hold may follow until the line goes
-idle, after which the next response must decode.
-``test_dec_limit.word_into_stuck_line`` requires a bit-count error on a valid
-word that a stuck line follows with no idle, both when the line goes idle
-after 100 to 3,000 clocks and after 33 words stuck past the limit.
+the test ends. The stuck level lasts past ``End + 70``, so the word must be
+handed over in cycle ``End + 83`` with Manchester errors and no bit-count
+error. In all of these, receiving and the hold must end at the limit within
+one clock, and no sync, word or hold may follow until the line goes idle,
+after which the next response must decode.
+
+``test_dec_limit.word_into_stuck_line`` runs valid words into a stuck line
+with no idle. The last word of each response must be handed over in cycle
+``End + 83`` without a bit-count error, both when the line goes idle after
+100 to 3,000 clocks and when it stays stuck past the limit after 33 words.
+In the second case the level continues the last parity half or begins with
+a crossing. The limit then falls while the level can still be the first
+half of a sync, so one more word must be handed over with the last word's
+tag, a bit-count error and no End.
+``test_dec_limit.held_level_after_a_crossing_at_the_jitter_limit`` ends a
+data word with a crossing 120 ns early or late into a high or low level
+that ends 58 to 72 clocks after End, from a nominal sender and from one
+0.1 % fast and slow. A level that ends before ``End + 64`` must give a
+bit-count error and one that lasts to ``End + 70`` must give none. The test
+logs, for each sign of the crossing, the longest level flagged, the shortest
+level not flagged and the cycles in which the words were handed over.
 
 Testbench event rule
 --------------------

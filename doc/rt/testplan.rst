@@ -122,12 +122,20 @@ Messages and buffers
      - ``test_rt_stuck.other_sender_stuck_on_bus_a``
      - ``outcome.WORD_COUNT``
    * - a receive of 4 or 32 data words on bus A whose last word a line stuck
-       high or low follows with no idle. That word has a bit-count error, so
-       the message ends as ``DATA_ERROR`` with no reply, bus A's decoder
-       ends the response at the limit from the command's ``S``, and a
-       command on bus B during the stuck line shows ME
+       high or low follows with no idle, the level continuing the last
+       parity half or beginning with a crossing. The level lasts past
+       ``End + 70``, so the last word is valid and stored, and bus A's
+       decoder ends the response at the limit from the command's ``S``.
+       With 4 words the status reply, ME clear, is held until the limit and
+       starts on the stuck line within one clock of it, and the decoder's
+       hold when it listens again 64 clocks after the reply lasts one sync
+       decision time. With 32 words the limit falls while the level can
+       still be a sync half, so a further word with a bit-count error ends
+       the message as ``WORD_COUNT`` with no reply and nothing committed. A
+       transmit status word mode code on bus B during the stuck line shows
+       ME as the message left it
      - ``test_rt_stuck.receive_into_stuck_bus_a``
-     - ``outcome.DATA_ERROR``
+     - ``outcome.LATE_REPLY``, ``outcome.WORD_COUNT``
    * - a receive of 32 data words on bus A or B followed contiguously by
        one more data word, which the decoder delivers at its length limit
        with a bit-count error. The message ends as ``WORD_COUNT`` with no
