@@ -460,8 +460,8 @@ read again.
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
 | mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
 | protocol models | no error, no deadlock | both pass | `make model` |
-| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,407 cells (5,778 flops), area 1,001,397 µm² with the RAM macro, met with 1.66 ns by the synthesis estimate at 64 MHz | `make synth` (in `make pnr`) |
-| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 41,404 cells (fill and decap excluded) with the RAM macro, 1,126,060 µm² in a 1,457,531 µm² core (77.3 %), die 1280 × 1220 µm, and 24,799 decap and 15,379 fill cells; worst setup slack +3.787 ns slow (`chip_time_i[0]` to `u_sched.u_timer.start_reached_q`), +5.612 ns fast; worst hold slack +0.292 ns slow, +0.102 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
+| synthesis, IHP SG13G2 slow corner, 64 MHz, built for nine tenths of the period | no negative slack; aim 1.5 ns by the estimate | 31,250 cells (5,779 flops), area 1,000,631 µm² with the RAM macro, met with 1.71 ns by the synthesis estimate at 64 MHz | `make synth` (in `make pnr`) |
+| layout, IHP SG13G2, whole block, 64 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 41,364 cells (fill and decap excluded) with the RAM macro, 1,127,243 µm² in a 1,457,531 µm² core (77.3 %), die 1280 × 1220 µm, and 24,656 decap and 15,603 fill cells; worst setup slack +3.382 ns slow (`chip_time_i[0]` to `u_sched.u_timer.start_reached_q`), +5.250 ns fast; worst hold slack +0.237 ns slow, +0.159 ns fast; 0 router DRC violations, 0 unrouted nets | `make pnr` |
 | equivalence, routed and synthesized netlists against RTL | proved | equivalent, 47 outputs and 288 RAM macro pins compared, 0 differences, for each | `make pnr` (`make equiv-routed`), `make equiv-synth` |
 | equivalence, the decoder before the split against the split RTL, and the decoder before the tag change against the new RTL, both before the hold changes | proved | equivalent, 155 outputs compared, 0 differences, in each (1.1 before the hold changes) | `make equiv-unit` |
 | equivalence, a netlist of the current decoder against its RTL | proved | equivalent, 155 outputs compared, 0 differences | `make synth-unit`, `make equiv-unit` |
@@ -473,11 +473,11 @@ The five latest paths of `make synth` at the slow corner:
 
 | Slack | Start | End |
 | --- | --- | --- |
-| 1.66 ns | `g_bus[0].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[23]` |
-| 1.73 ns | `g_bus[0].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[24]` |
-| 1.88 ns | `g_bus[0].u_dec.blank_count_q[0]` | `u_sched.u_aper.earliest_q[22]` |
-| 1.92 ns | `u_host.u_regs.sched_cfg_q[32]` | `u_sched.u_timer.start_before_q[63]` |
-| 2.10 ns | `chip_time_i[1]` | `u_sched.u_timer.start_reached_q` |
+| 1.71 ns | `u_seq.send_plan_q[1]` | `u_sched.u_aper.earliest_q[23]` |
+| 1.78 ns | `u_seq.send_plan_q[1]` | `u_sched.u_aper.earliest_q[24]` |
+| 1.79 ns | `u_host.u_regs.sched_cfg_q[32]` | `u_sched.u_timer.start_before_q[63]` |
+| 1.84 ns | `u_host.u_regs.sched_cfg_q[32]` | `u_sched.u_timer.start_before_q[62]` |
+| 1.90 ns | `sync_i` | `g_bus[1].u_enc.tx_n_q` |
 
 ### Remote terminal
 
