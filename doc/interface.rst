@@ -112,9 +112,9 @@ bit has a Manchester error when its two halves do not have opposite levels.
 A received word is invalid if it has a Manchester error, a parity error or the
 wrong bit count. The bit count is right when the line is quiet for a quarter
 bit (16 clocks) after the parity bit, or when it stays at one bus level from
-within that quarter bit until at least ``End + 70``, as in the first half of a
+within that quarter bit until at least ``End + 71``, as in the first half of a
 contiguous sync, whether or not a sync follows. Activity that forms no sync
-and changes level or ends before ``End + 64`` gives a bit-count error, and a
+and changes level or ends before ``End + 60`` gives a bit-count error, and a
 level that ends between the two can give either. Words are contiguous when
 each sync begins where the previous word's parity ends. A response ends when
 the line goes idle after a parity bit. No legal response is longer than a
@@ -122,7 +122,8 @@ status word and 32 data words, so the decoder ends a response whose line is
 still active 42,271 clocks after ``S`` of the sync that began it, and ignores
 the line until it goes idle. A word begun after the last word delivered, also
 one whose sync is still being decided, is then delivered with a bit-count
-error and no End.
+error and no End. A level held after the last word delivered counts as such a
+sync up to that word's ``End + 131``.
 
 Starts and holds
 ~~~~~~~~~~~~~~~~

@@ -587,7 +587,7 @@ which must be handed over with a bit-count error and no End.
 ``test_dec_limit.stuck_line_after_one_bit`` follows a sync and one data bit
 with a line stuck high or low for 80,000 to 120,000 clocks, and
 ``test_dec_limit.stuck_line_never_idle`` with one that is still stuck when
-the test ends. The stuck level lasts past ``End + 70``, so the word must be
+the test ends. The stuck level lasts past ``End + 71``, so the word must be
 handed over in cycle ``End + 83`` with Manchester errors and no bit-count
 error. In all of these, receiving and the hold must end at the limit within
 one clock, and no sync, word or hold may follow until the line goes idle,
@@ -604,8 +604,8 @@ tag, a bit-count error and no End.
 ``test_dec_limit.held_level_after_a_crossing_at_the_jitter_limit`` ends a
 data word with a crossing 120 ns early or late into a high or low level
 that ends 58 to 72 clocks after End, from a nominal sender and from one
-0.1 % fast and slow. A level that ends before ``End + 64`` must give a
-bit-count error and one that lasts to ``End + 70`` must give none. The test
+0.1 % fast and slow. A level that ends before ``End + 60`` must give a
+bit-count error and one that lasts to ``End + 71`` must give none. The test
 logs, for each sign of the crossing, the longest level flagged, the shortest
 level not flagged and the cycles in which the words were handed over.
 

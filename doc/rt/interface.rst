@@ -83,19 +83,22 @@ and while this RT receives data (below).
 
 The decoder, shared with the bus controller, gives a word a bit-count error
 unless the line is quiet for a quarter bit (16 clocks) after its parity bit,
-or the line stays at one bus level from within that quarter bit until at
-least ``End + 70``, as it does in the first half of a contiguous sync. A word
-followed by such a level is delivered in cycle ``End + 83`` without an error,
-whether or not a sync follows. Activity that forms no sync and changes level
-or ends before ``End + 64`` cannot be told from a further bit, so a command
-word followed by it is ignored. A level that ends between the two can give
-either outcome, depending on where the decoder takes the crossing into it.
+or the line stays at one bus level from within that quarter bit until at least
+``End + 71``, as it does in the first half of a contiguous sync. A word
+followed by such a level is delivered without an error, whether or not a sync
+follows, and the level is taken as the rest of the response. Activity that
+forms no sync and changes level or ends before ``End + 60`` cannot be told
+from a further bit, so a command word followed by it is ignored. A level that
+ends between the two can give either outcome, depending on where the zero
+crossings around the word's end place it on the decoder's grid.
 
 The decoder delivers a word in cycle ``End + 19`` when the line goes idle
-after it, and in cycle ``End + 83`` when the next word follows it
-contiguously. A word cut short by an idle line is delivered 19 cycles after
-the line goes idle, with a bit-count error, and ends a receive as
-``DATA_ERROR``.
+after it, and in cycle ``End + 83`` when the next word follows it contiguously
+or a level held as above follows it. With the zero crossings around the word's
+end at the jitter limit of ±120 ns and the sender 0.1 % off its rate, the
+second lies between ``End + 78`` and ``End + 89``. A word cut short by an idle
+line is delivered 19 cycles after the line goes idle, with a bit-count error,
+and ends a receive as ``DATA_ERROR``.
 
 The command word holds the RT address in bits 15:11, T/R in bit 10 (1 is
 transmit), the subaddress in bits 9:5 and the word count or mode code in

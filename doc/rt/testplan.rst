@@ -124,7 +124,7 @@ Messages and buffers
    * - a receive of 4 or 32 data words on bus A whose last word a line stuck
        high or low follows with no idle, the level continuing the last
        parity half or beginning with a crossing. The level lasts past
-       ``End + 70``, so the last word is valid and stored, and bus A's
+       ``End + 71``, so the last word is valid and stored, and bus A's
        decoder ends the response at the limit from the command's ``S``.
        With 4 words the status reply, ME clear, is held until the limit and
        starts on the stuck line within one clock of it, and the decoder's

@@ -24,7 +24,7 @@ WORD_END = WORD - MID_SYNC
 QUARTER_BIT = 16
 # end of a level after a parity bit, from End, that spares the word its
 # bit-count error
-HELD_CLEAR = 70
+HELD_CLEAR = 71
 RESPONSE_END = 19
 # a status word and 32 data words, from S of the response's first word
 RESPONSE_LIMIT = 42272
@@ -368,7 +368,7 @@ class RtModel:
     def mark_followed_words(events):
         """A word whose line is not quiet for a quarter bit after its parity
         bit, and whose activity forms no sync, has a bit-count error, unless
-        that activity holds its first bus level until End + 70 or later. The
+        that activity holds its first bus level until End + 71 or later. The
         decoder then takes the level for the rest of the word's response,
         which ends when the line goes idle or at the length limit from the
         response's first S."""

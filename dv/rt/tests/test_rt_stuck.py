@@ -173,7 +173,7 @@ async def receive_into_stuck_bus_a(dut):
     """A receive command for this RT on bus A with 4 or 32 data words, the
     last one followed with no idle by the line stuck high or low, the level
     continuing the parity bit's second half or beginning with a crossing.
-    The level lasts past End + 70, so the last word is valid and stored,
+    The level lasts past End + 71, so the last word is valid and stored,
     and bus A's decoder takes the level for the rest of the response and
     ends it at the limit from the command's S. With 4 words the reply is
     held until then, starts on the stuck line with ME clear and ends the

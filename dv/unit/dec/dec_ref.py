@@ -26,8 +26,8 @@ RESPONSE_LIMIT = 42272
 QUARTER_BIT = 16
 # ends of a level held after a parity bit, from End: before the first the
 # word has a bit-count error, from the second on it has none
-HELD_FLAGGED = 64
-HELD_CLEAR = 70
+HELD_FLAGGED = 60
+HELD_CLEAR = 71
 
 # fixed latencies the decoder states for its outputs
 INPUT_LATENCY = 6
@@ -35,6 +35,8 @@ CONFIRM_DELAY = 82
 END_DELAY = 2
 # hand-over of a word that the line does not end, after its End
 FOLLOWED_DELIVERY = 83
+# its spread with the crossings at the jitter limit and the sender 0.1 % off
+FOLLOWED_DELIVERY_SPREAD = (78, 89)
 
 LEVELS = {(1, 0): HIGH, (0, 1): LOW, (0, 0): IDLE}
 

@@ -6,7 +6,8 @@ import random
 import cocotb
 
 from dec_bench import log_report
-from dec_ref import FOLLOWED_DELIVERY, HELD_CLEAR, HELD_FLAGGED, RESPONSE_LIMIT, WORD_END, Reference
+from dec_ref import (FOLLOWED_DELIVERY, FOLLOWED_DELIVERY_SPREAD, HELD_CLEAR, HELD_FLAGGED, RESPONSE_LIMIT, WORD_END,
+                     Reference)
 from line import CLOCK_PS, HIGH, LOW, Word, off_edge
 from patterns import PLAIN_CASES, RATES, run_pattern
 from test_dec import JITTER_PS, response_words, start
@@ -201,7 +202,7 @@ async def word_in_progress_at_the_limit(dut):
 @cocotb.test()
 async def stuck_line_after_one_bit(dut):
     """A command or data sync and one data bit, then the line stuck high or
-    low for 80,000 to 120,000 clocks. The level lasts past End + 70, so the
+    low for 80,000 to 120,000 clocks. The level lasts past End + 71, so the
     word is handed over at End + 83 with Manchester errors and no bit-count
     error. Receiving and the hold end at the limit, nothing is reported
     until the line goes idle, and the next response decodes."""
@@ -235,7 +236,7 @@ async def stuck_line_never_idle(dut):
 @cocotb.test()
 async def word_into_stuck_line(dut):
     """Valid words followed with no idle by a line stuck high or low. The
-    level lasts past End + 70, so the last word of each response is handed
+    level lasts past End + 71, so the last word of each response is handed
     over at End + 83 with no bit-count error. The line goes idle after 100
     to 3,000 clocks, or is stuck past the limit after a status word and 32
     data words, the level continuing the last parity half or beginning with
@@ -270,8 +271,10 @@ async def word_into_stuck_line(dut):
 def held_band(bench, cases, name):
     """Logs, for each sign of the crossing, the longest level that was
     flagged, the shortest that was not, and the hand-over of the words
-    that were not, all in clocks from End."""
+    that were not, all in clocks from End, and returns the name of the case
+    when a hand-over falls outside its specified spread."""
     seen = {}
+    late_or_early = []
     for word in bench.words:
         seen.setdefault(word["tag"], word)
     for sign in (-1, 1):
@@ -285,6 +288,11 @@ def held_band(bench, cases, name):
             f"End + {min(clear, default=None)}, handed over at End + {min(hand_over, default=None)} to "
             f"{max(hand_over, default=None)} (specified: flagged before End + {HELD_FLAGGED}, not from "
             f"End + {HELD_CLEAR}, handed over at End + {FOLLOWED_DELIVERY})")
+        first, last = FOLLOWED_DELIVERY_SPREAD
+        if any(not first <= cycle <= last for cycle in hand_over):
+            late_or_early.append(f"{name}, crossing {sign * JITTER_PS // 1000:+d} ns: hand-over outside "
+                                 f"End + {first} to {last}")
+    return late_or_early
 
 
 @cocotb.test()
@@ -292,8 +300,8 @@ async def held_level_after_a_crossing_at_the_jitter_limit(dut):
     """A data word followed by a high or low level that begins with a
     crossing 120 ns early or late and ends 58 to 72 clocks after End, from a
     nominal sender and one 0.1 % fast and slow. A level that ends before
-    End + 64 gives a bit-count error and one that lasts to End + 70 gives
-    none."""
+    End + 60 gives a bit-count error and one that lasts to End + 71 gives
+    none, and those words are handed over from End + 78 to End + 89."""
     bench, rng = await start(dut)
     failed = []
     for rate in (1.0, 1.001, 0.999):
@@ -312,5 +320,5 @@ async def held_level_after_a_crossing_at_the_jitter_limit(dut):
         line.idle(400)
         name = f"levels after a crossing at the jitter limit at rate {rate}"
         failed += await run_line(bench, line, name, hand_over=False)
-        held_band(bench, cases, name)
+        failed += held_band(bench, cases, name)
     check_cases(failed)

@@ -549,7 +549,6 @@ unless a row says otherwise.
 | The decoder loses words when onsets and ends, as well as every zero crossing, sit at exactly ±120 ns with random signs: 117 of 10,000 in `random_sign_transitions`, 48 and 65 with the sender 0.1 % fast and slow (all three in `dv/known_failures.txt`), so `make jitter` fails; the jitter sweep's clean level is about 116 ns | where the sync's crossings and the next crossing sit at the limit on one side and the following one on the other, the two readings of a crossing differ by less than a sampling clock, and a chain of them needs a decision that waits for several crossings. Of the 117 lost words of `random_sign_transitions`, 95 carry a Manchester flag (with parity or bit-count flags in 42) and 22 are marked not contiguous with right data; none is missing, extra or valid with wrong data, and the offset forms show the same. The Manchester-error rule for a late mid-bit crossing lost 12 more words at the limit (105 before), because at exactly ±120 ns a valid word and a word with no mid-bit crossing give the same sampled crossings |
 | Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
 | The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
-| A word that runs with no idle into a line held at one level is handed over at `End + 83` without a bit-count error, so a receive whose last data word runs into a held line is stored and answered by the remote terminal (`test_dec_limit.stuck_line_after_one_bit`, `stuck_line_never_idle`, `word_into_stuck_line`, `test_rt_stuck.receive_into_stuck_bus_a`, all in `dv/known_failures.txt`) | a word followed by a level is handed over 76 clocks into that level, before the level can be told from the first half of a contiguous sync; flagging it would move the hand-over of every contiguous word, on which both blocks' timing rules rest. The decoder still ends such a response at its length limit |
 | A response whose sync begins more than 178 clocks after an onset, on a line that has stayed active since, holds a start only from its sync confirmation, so a start can overlap its first 170 or so clocks | noise that outlasts the decision time must not hold a retry (`test_retry.noise_on_failed_bus_leaves_retry_at_timeout_plus_gap`), so the hold cannot last while the line is active; the bound is 185 clocks for a crossing at the pins and 178 for one taken through a low-low stretch, which the decoder takes up to 7 clocks late; the specification states the bound |
 | The bus controller's and remote terminal's steps of `make ci` took 35.7 minutes and 70.0 processor-minutes on 2 cores of this machine at commit dcc2a83, over their share of 30 minutes and 60 processor-minutes | the same steps of d1964c2, which took 19.4 minutes and 37.4 processor-minutes when they were first measured, take 61.1 processor-minutes on this machine today (`make ci` on 4 cores), and the tests added since add 8.9; no speed-up was made in this release, so the share is not met on this machine |
 | `rst_ni` low across only one rising edge is outside the specifications: a held AXI response is still delivered after such a reset, and the decoder filter's `ChangeMatchesLine_A` fires | the reset synchronizer then gives an internal reset of one clock that begins after `rst_ni` has risen; the specifications require at least two edges |
