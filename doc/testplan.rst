@@ -301,6 +301,17 @@ Frame scheduler
    * - entries out of order and at equal offsets
      - ``test_sched.out_of_order_and_equal_offsets``
      - ``event_cg.code.out_of_order``
+   * - an out-of-order entry behind a 32-word RT-BC that runs past the
+       next two ticks, also with early ticks. Each instance that has not
+       started ends as ``SKIPPED`` while the next frame's entry waits in the
+       lookahead, and the instance that runs logs one ``OUT_OF_ORDER`` record
+     - ``test_sched.out_of_order_entry_skipped_behind_a_long_rt_bc``
+     - ``event_cg.code.out_of_order``
+   * - ``ENABLE`` cleared in each clock in which the next frame's early offer
+       waits for the retry engine, and set again late in the frame or by the
+       next write. The entry is dropped without a start or an end
+     - ``test_sched.enable_clear_swept_across_an_early_offer_waiting_for_the_engine``
+     - ``c_next_frame_entry``
    * - frame 0 begins at the first tick at or after ``START_TIME``
      - ``test_sched.start_time_picks_the_first_frame``
      - ``c_frames_begin``
@@ -431,6 +442,14 @@ Aperiodic messages
        entry that ends as ``DESC_ERROR``, yields to a head in every frame and
        logs one ``OUT_OF_ORDER`` record for each instance
      - ``test_aperiodic.out_of_order_entry_logged_once_when_it_yields``
+     - ``event_cg.code.out_of_order``, ``c_withdraw_to_queue``
+   * - ``ENABLE`` cleared across the yield of such an entry: while it waits
+       accepted, while its withdrawal is pending, while the head runs, in
+       each clock in which its new offer waits for the retry engine, and
+       after it is accepted again. The instance is dropped without a start
+       or an end and keeps its one ``OUT_OF_ORDER`` record
+     - ``test_aperiodic.enable_clear_swept_across_the_yield_of_an_out_of_order_entry``,
+       ``test_aperiodic.enable_clear_swept_across_the_offer_after_a_yield``
      - ``event_cg.code.out_of_order``, ``c_withdraw_to_queue``
 
 Host access and message RAM
