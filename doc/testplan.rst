@@ -906,7 +906,7 @@ are counted and listed but do not fail the target. It writes
 ``build/cov/summary.txt``, with the figures per file and every point not
 reached, and annotated sources in ``build/cov/annotated``.
 
-The last run of ``make coverage``, on seed 1 and 8 jobs, gave these
+The last run of ``make coverage``, on seed 1 and 5 jobs, gave these
 figures.
 
 .. list-table::
@@ -916,22 +916,22 @@ figures.
    * - Measure
      - Result
    * - line and branch points of ``rtl/``, after the listed exclusions
-     - 1,307 of 1,332 (98.1 %)
+     - 1,308 of 1,332 (98.2 %)
    * - cover points of the test plan
      - 143 of 143
    * - cover properties of the RTL units
      - 88 of 108
    * - test modules run
      - 16 of 16, all passed
-   * - wall time on 8 jobs, with the remote terminal's and the lockstep
+   * - wall time on 5 jobs, with the remote terminal's and the lockstep
        comparator's shares
-     - 9 minutes
+     - 7 minutes
 
 Eight of the exclusions are states and transitions of the retry engine,
 the sequencer and the lookahead that no legal stimulus reaches, each with
 its reason in the file. They were found by reading the RTL, not proved.
 
-The 25 points not reached are these.
+The 24 points not reached are these.
 
 .. list-table::
    :header-rows: 1
@@ -952,11 +952,6 @@ The 25 points not reached are these.
        (``test_dec_jitter``), which the coverage run does not include
    * - ``ep_mnch_enc.sv``, the stop input
      - the bus controller ties ``stop_i`` to 0
-   * - ``ep_sched.sv``, an offer of the next frame's entry that is dropped
-       while it waits for the retry engine
-     - the entry is offered only within 64 clocks of its start, and the
-       retry engine takes an offer within a few clocks, so ``ENABLE`` would
-       have to be cleared in those clocks. No test sweeps that window
    * - ``ep_health.sv``, ``failures`` held at 0xFFFF
      - 65,535 faults of one RT on one bus take about 150 million clocks
    * - ``ep_sched_timer.sv``, the frame time held at its maximum

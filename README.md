@@ -456,7 +456,7 @@ read again.
 | decoder word errors, 10,000 words in each of the 27 further patterns (every crossing at exactly ±120 ns, and the sender 0.1 % fast and slow) | 0 | 0 in 24 patterns; 117 in `random_sign_transitions`, 48 and 65 in its fast and slow forms | `make jitter`, its patterns run one a process with its seeds |
 | largest peak jitter with no word error in any pattern, 2,000 words a pattern, for information | none | about 116 ns, first failure at 118 ns (the three random-sign transition patterns run at 110 to 118 ns, the others at 118 ns, except three not run) | `make jitter-sweep`, its levels run one a process |
 | decoder and top-level tests of the bus controller | all pass | 200 passed, 0 failed, with 6 listed known failures (`random_sign_transitions` and its fast and slow forms, and the three stuck-line cases of `test_dec_limit`), in the `.ci/run` of commit dcc2a83 | `make ci` (`ci-test-bc`) |
-| line and branch coverage of the bus controller's RTL | 90 % | 98.1 % of 1,332 points after the listed exclusions; 143 of 143 test-plan cover points | `make coverage` |
+| line and branch coverage of the bus controller's RTL | 90 % | 98.2 % of 1,332 points after the listed exclusions; 143 of 143 test-plan cover points | `make coverage` |
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
 | mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
 | protocol models | no error, no deadlock | both pass | `make model` |
@@ -563,7 +563,7 @@ unless a row says otherwise.
 | After a flush, a refill and a second flush inside one message, pushes are refused until the owed ends pass | queued entries and flushed entries still owed an end share 32 places, because each owed end needs its descriptor index; the specification states it |
 | Push answers while flushed ends pass the retry engine, and aperiodic start times after them, are checked only against model allowances (64 clocks, then 1 to 16 clocks for each end) | the specification gives no figure for the time a flushed end takes; 30 to 40 clocks and then 12 for each end were seen |
 | A flush while a hold returns an accepted head spares the head up to 10 clocks after its last fit; the model follows the block within 32 clocks | the specification states that a flush before the head is back in the queue spares it, but gives no figure for the time the return takes |
-| 25 line and branch points of `rtl/` are not reached in `make coverage` (98.1 % of 1,332): 18 in the decoder (the held crossing, the late mid-bit and deferred-start paths, the offset clamps and words beyond the jitter limit, which only the decoder testbench drives), the encoder's stop branch (the bus controller ties `stop_i` to 0), a next-frame offer dropped by an `ENABLE` clear in the few clocks before the retry engine takes it (no test sweeps that window), `failures` at 0xFFFF (65,535 faults), the frame time at its maximum (2^24 clocks without a tick), an attempt ending with a RAM access pending (a fail-safe trip in a data read), the sequencer's word count held at 63 (the decoder now ends a response after 34 words) and a sequencer event held back by a full log queue (no stimulus found) | `doc/testplan.rst` lists each point with its reason; the decoder's `mid_missed` branch is driven by `test_dec.manchester_error_before_early_crossing` on the decoder testbench, which the coverage run does not include, and that test fails on a copy with the branch tied off |
+| 24 line and branch points of `rtl/` are not reached in `make coverage` (98.2 % of 1,332): 18 in the decoder (the held crossing, the late mid-bit and deferred-start paths, the offset clamps and words beyond the jitter limit, which only the decoder testbench drives), the encoder's stop branch (the bus controller ties `stop_i` to 0), `failures` at 0xFFFF (65,535 faults), the frame time at its maximum (2^24 clocks without a tick), an attempt ending with a RAM access pending (a fail-safe trip in a data read), the sequencer's word count held at 63 (the decoder now ends a response after 34 words) and a sequencer event held back by a full log queue (no stimulus found) | `doc/testplan.rst` lists each point with its reason; the decoder's `mid_missed` branch is driven by `test_dec.manchester_error_before_early_crossing` on the decoder testbench, which the coverage run does not include, and that test fails on a copy with the branch tied off |
 | The exclusions of retry, sequencer and lookahead points added with the closure tests rest on reading the RTL | no formal proof was run for them |
 | Mutants 21 and 32 are waived, not proved | their equivalence proofs on the whole sequencer (25 minutes) and the whole decoder (15 minutes) did not finish |
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or accepted ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
