@@ -35,6 +35,13 @@ async def next_scenario(bench, name, **settings):
     return Scenario(bench, Settings(**settings), name)
 
 
+async def fresh_scenario(dut, bench, name, **settings):
+    """A scenario on a new bench, or on `bench` after a reset."""
+    if bench is None:
+        return await open_scenario(dut, name, **settings)
+    return bench, await next_scenario(bench, name, **settings)
+
+
 def good_rts(scenario, rng, low=300, high=700):
     for rt in range(31):
         scenario.behave(rt, Behaviour(Reply(response_time=rng.randrange(low, high))))

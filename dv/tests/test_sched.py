@@ -5,8 +5,8 @@ import cocotb
 
 from bench import start_log_reader
 from frames import (END_CODES, begin_ticks, check_end_order, check_frame_status, check_on_time, check_run, end_count,
-                    finish, good_rts, inject_status, next_scenario, open_scenario, plain, predict, random_descriptor,
-                    rng_for, run_frames, settle, span, start_deviations, verify)
+                    finish, fresh_scenario, good_rts, inject_status, next_scenario, open_scenario, plain, predict,
+                    random_descriptor, rng_for, run_frames, settle, span, start_deviations, verify)
 from model import DESC_ERROR, LOG_LATENCY, SKIPPED, Descriptor, Policy, decode_result
 from monitors import read_counters, schedule_entries
 from regs import REGS
@@ -914,4 +914,47 @@ async def early_ticks_before_transmit_status_at_short_offsets(dut):
         dut._log.info(f"offset {offset}: (clocks early, start minus T0 + offset) after early ticks {values}")
     missing = [offset for offset in range(7) if not seen.get(offset)]
     assert not missing, f"offsets {missing} never followed an early tick"
+    assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors[:40])
+
+
+@cocotb.test()
+async def overrun_logged_while_the_earlier_frames_skip_ends_pass(dut):
+    """MINOR_COUNT 3: minor 0 holds a 32-word RT-BC at 1000 and four BC-RTs after it, minor 1 two BC-RTs beyond
+    its tick, minor 2 nothing. Tick 1 withdraws the four while the RT-BC runs, and tick 2 comes from 20 clocks
+    before to 60 after the RT-BC's End, also while their ends still pass the retry engine. Tick 2 withdraws
+    minor 1's entries, so it must log FRAME_OVERRUN for frame 1 and count it every time."""
+    period = 20_000
+    response = 400
+    offset = 1000
+    end = offset + 1248 + response + 32 * 1280 + 1184
+    settings = dict(minor_period=period, minor_count=3, gap=200, timeout=900)
+    bench = None
+    errors = []
+    for number, after_end in enumerate((-20, 20, 27, 33, 40, 60)):
+        name = f"overrun_logged_while_the_earlier_frames_skip_ends_pass_{number}"
+        bench, scenario = await fresh_scenario(dut, bench, name, **settings)
+        rng = rng_for(40 + number)
+        good_rts(scenario, rng)
+        scenario.behave(3, Behaviour(Reply(response_time=response)))
+        scenario.add(1, make_descriptor(scenario, rng, "rt_bc", 3, 0, words=32, log_success=True))
+        for index in range(2, 8):
+            scenario.add(index, plain(scenario, index + 2, 1, bus=index & 1, log_success=True))
+        for minor, index, at in ((0, 1, offset), (0, 2, 5000), (0, 3, 9000), (0, 4, 9500), (0, 5, 9600),
+                                 (1, 6, 30_000), (1, 7, 35_000)):
+            scenario.schedule(minor, index, at)
+        await scenario.load()
+        first = bench.now() + 3000
+        await begin_ticks(scenario, [first, first + period, first + end + after_end])
+        await finish(scenario)
+        await check_run(scenario)
+
+        checker = scenario.checker
+        what = f"tick 2 {after_end:+d} clocks from the End"
+        ticks = scenario.ticks
+        overruns = [entry.detail & 0x3F for entry in scenario.log.entries for tick in ticks[1:]
+                    if entry.code == REGS.EV_FRAME_OVERRUN and 0 <= entry.tag - tick <= LOG_LATENCY]
+        checker.equal(overruns, [0, 1], "FRAME_OVERRUN frames")
+        skipped = [entry.index for entry in scenario.log.entries if entry.code == REGS.EV_END_SKIPPED]
+        checker.equal(skipped, [2, 3, 4, 5, 6, 7], "skipped entries")
+        errors += [f"{what}: {error}" for error in checker.errors]
     assert not errors, f"{len(errors)} mismatches:\n  " + "\n  ".join(errors[:40])
