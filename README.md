@@ -566,6 +566,9 @@ unless a row says otherwise.
 | 24 line and branch points of `rtl/` are not reached in `make coverage` (98.2 % of 1,332): 18 in the decoder (the held crossing, the late mid-bit and deferred-start paths, the offset clamps and words beyond the jitter limit, which only the decoder testbench drives), the encoder's stop branch (the bus controller ties `stop_i` to 0), `failures` at 0xFFFF (65,535 faults), the frame time at its maximum (2^24 clocks without a tick), an attempt ending with a RAM access pending (a fail-safe trip in a data read), the sequencer's word count held at 63 (the decoder now ends a response after 34 words) and a sequencer event held back by a full log queue (no stimulus found) | `doc/testplan.rst` lists each point with its reason; the decoder's `mid_missed` branch is driven by `test_dec.manchester_error_before_early_crossing` on the decoder testbench, which the coverage run does not include, and that test fails on a copy with the branch tied off |
 | The exclusions of retry, sequencer and lookahead points added with the closure tests rest on reading the RTL | no formal proof was run for them |
 | Mutants 21 and 32 are waived, not proved | their equivalence proofs on the whole sequencer (25 minutes) and the whole decoder (15 minutes) did not finish |
+| A tick that withdraws the entries of the frame it ends logs no `FRAME_OVERRUN` and counts none when it comes while the end records of the frame before are still passing the retry engine (27 to about 46 clocks after the End of a 32-word RT-BC that ran across the previous tick with four entries withdrawn there; `test_sched.overrun_logged_while_the_earlier_frames_skip_ends_pass`, in `dv/known_failures.txt`) | the lookahead slot still holds the earlier frame's withdrawn entries, so the walker has not yet read the ending frame's list and the overrun check sees none of its entries; found by a random probe of the scheduler and not mended |
+| After a tick that withdraws unstarted entries, an entry of the new frame with a short offset starts late, by about 11 clocks with one withdrawn entry and up to 63 with eight (offsets of 63 and more start on time), and each such start is logged as `LATE_START`; the specification's list of what delays a start does not name these end records | every end record passes through the retry engine, which holds one message at a time; found by a random probe, no test in the suite measures it |
+| The frame model departs from the block in cases that only a random probe of the scheduler reached (mixed and out-of-order lists, early and late ticks, long messages, pushes, flushes and `ENABLE` clears): it counts an overrun only for the frame's last scheduled message, holds a tick's withdrawn ends behind the next frame's entry, ends a descriptor error at its target time instead of at acceptance, and does not predict the `OUT_OF_ORDER` record of an out-of-order entry accepted ahead of a frame that an `ENABLE` clear then drops. `check_late_starts` also counts a retry that starts after the next tick as a late first start | the suite's tests do not reach these cases, and the probe is not part of the suite; the model was not changed |
 | End records of entries withdrawn at a tick, and immediate `NEVER_FITS`, `FIT_TIMEOUT` and flush ends, are written only after the message in progress or accepted ends | every end passes through the retry engine, which holds one message at a time; the specification states it |
 | A tick that comes earlier than `MINOR_PERIOD` in the 13 clocks in which an aperiodic head takes the place of a waiting next-frame entry makes that entry late: by up to 9 clocks when the head is withdrawn, and by the whole head message when the head was 6 clocks or less from its start (measured in `test_aperiodic.early_tick_swept_across_a_head_taking_the_entrys_place`, each late start logged as `LATE_START`) | the retry engine holds one message at a time, and an armed start that close to the pins is not withdrawn; the specification states both bounds |
 | The frame model does not hold the immediate end of an aperiodic head or of a flushed entry until `E + 64 <= L`, so `test_aperiodic.never_fits_heads_pushed_just_before_each_tick` and `heads_flushed_just_before_each_tick` check those records against the log directly | the model predicts such a record up to 72 clocks early where it falls in a frame's last clocks, which the log check's window absorbs elsewhere |
