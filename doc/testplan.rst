@@ -298,6 +298,13 @@ Frame scheduler
    * - an overrun while four entries of the frame wait behind the message
      - ``test_closure.overrun_with_the_lookahead_inside_the_frame``
      - ``event_cg.code.frame_overrun``, ``c_tick_mid_message``
+   * - a tick that withdraws the entries of the frame it ends, placed from
+       20 clocks before to 60 after the End of a 32-word RT-BC that ran
+       across the previous tick while that frame's skip ends still pass.
+       ``FRAME_OVERRUN`` must be logged and counted for the frame each time
+       (listed as a known failure)
+     - ``test_sched.overrun_logged_while_the_earlier_frames_skip_ends_pass``
+     - ``event_cg.code.frame_overrun``
    * - entries out of order and at equal offsets
      - ``test_sched.out_of_order_and_equal_offsets``
      - ``event_cg.code.out_of_order``
