@@ -393,29 +393,28 @@ its own (`taskset`), on the machine of 8 cores that the project was built on.
 
 | Figure | Aim | Measured | Make target |
 | --- | --- | --- | --- |
-| the steps of the bus controller and the remote terminal at commit dcc2a83, 2 cores (`taskset -c 0,1`) with nothing else running for its first 32 minutes, `CI_STEPS` and `CI_TEST_TARGETS` set to the two blocks' steps and tests on the command line | 30 minutes and 60 processor-minutes | 35.7 minutes and 70.0 processor-minutes (bus controller 50.3, remote terminal 19.1); 270 passed, 0 failed with 7 listed known failures; every step passed | `make ci` |
+| the steps of the bus controller and the remote terminal at commit 55c86b4, 2 cores (`taskset -c 0,1`), beside the 6-core run below for its first 6 minutes, `CI_STEPS` and `CI_TEST_TARGETS` set to the two blocks' steps and tests on the command line | 30 minutes and 60 processor-minutes | 16.1 minutes and 31.5 processor-minutes (bus controller 22.6, remote terminal 8.6); 279 passed, 0 failed with 4 listed known failures; every step passed | `make ci` |
 | the steps of the lockstep comparator at commit d1964c2, 2 cores (`taskset -c 2,3`), `CI_STEPS` and `CI_TEST_TARGETS` set to its steps and tests; its RTL and tests have not changed since | 30 minutes | 2.0 minutes and 3.9 processor-minutes (test 1.8, formal 1.4, mutants 0.7); 110 passed, 0 failed | `make ci` |
-| `.ci/run` for every block at commit dcc2a83, 6 cores (`taskset -c 2-7`), beside another 2-core run | within CI's two hours | 14.4 minutes and 82.1 processor-minutes; 380 passed, 0 failed with 7 listed known failures; every step passed | `make ci` |
+| `.ci/run` for every block at commit 55c86b4, 6 cores (`taskset -c 2-7`), beside the 2-core run above | within CI's two hours | 5.9 minutes and 33.5 processor-minutes; 389 passed, 0 failed with 4 listed known failures; every step passed | `make ci` |
 
-Processor time of each step in the 2-core run of dcc2a83, in minutes
-(`build/ci-times.txt`), beside the same steps of commit d1964c2 run again on
-this machine on 4 cores (`taskset -c 2-5`, overlapping the 2-core run's
-last 4 minutes), and the lockstep comparator's from its run of d1964c2:
+Processor time of each step in the 2-core run of 55c86b4, in minutes
+(`build/ci-times.txt`), and the lockstep comparator's from its run of
+d1964c2:
 
-| Step | Bus controller dcc2a83 | Bus controller d1964c2 | Remote terminal dcc2a83 | Remote terminal d1964c2 | Lockstep comparator |
-| --- | --- | --- | --- | --- | --- |
-| lint | 0.1 | 0.1 | 0.0 | 0.0 | 0.0 |
-| elab | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 |
-| test | 34.4 | 28.1 | 10.3 | 9.8 | 1.8 |
-| formal | 5.3 | 4.9 | 0.5 | 0.4 | 1.4 |
-| mutants | 10.5 | 9.3 | 8.2 | 8.5 | 0.7 |
+| Step | Bus controller | Remote terminal | Lockstep comparator |
+| --- | --- | --- | --- |
+| lint | 0.0 | 0.0 | 0.0 |
+| elab | 0.0 | 0.0 | 0.0 |
+| test | 15.9 | 4.6 | 1.8 |
+| formal | 2.2 | 0.2 | 1.4 |
+| mutants | 4.5 | 3.8 | 0.7 |
 
-When d1964c2 was first measured, its 2-core run took 19.4 minutes and 37.4
-processor-minutes, with 18.3 for the bus controller's tests. Run again on
-this machine, the same steps take 61.1 processor-minutes, 1.5 to 1.8 times
-as long as then, so most of the rise to 70.0 is the machine. The tests and
-changes added since account for 8.9 processor-minutes, 6.3 of them in the
-bus controller's tests.
+The same steps at commit dcc2a83 took 35.7 minutes and 70.0
+processor-minutes on 2 cores of this machine, and those of d1964c2 19.4
+minutes and 37.4 processor-minutes when they were first measured. The
+tests added since dcc2a83 take about 20 seconds of processor time together,
+so most of the spread lies in the machine, whose speed varied from one
+measurement to the next.
 
 An earlier run of the bus controller's and remote terminal's steps on 2
 cores, at commit 94cda46 and on a machine that ran other simulation work
@@ -455,7 +454,7 @@ read again.
 | decoder word errors, 10,000 words, ±120 ns uniform jitter | 0 | 0 | `make jitter` |
 | decoder word errors, 10,000 words in each of the 27 further patterns (every crossing at exactly ±120 ns, and the sender 0.1 % fast and slow) | 0 | 0 in 24 patterns; 117 in `random_sign_transitions`, 48 and 65 in its fast and slow forms | `make jitter`, its patterns run one a process with its seeds |
 | largest peak jitter with no word error in any pattern, 2,000 words a pattern, for information | none | about 116 ns, first failure at 118 ns (the three random-sign transition patterns run at 110 to 118 ns, the others at 118 ns, except three not run) | `make jitter-sweep`, its levels run one a process |
-| decoder and top-level tests of the bus controller | all pass | 200 passed, 0 failed, with 6 listed known failures (`random_sign_transitions` and its fast and slow forms, and the three stuck-line cases of `test_dec_limit`), in the `.ci/run` of commit dcc2a83 | `make ci` (`ci-test-bc`) |
+| decoder and top-level tests of the bus controller | all pass | 208 passed, 0 failed, with 4 listed known failures (`random_sign_transitions` and its fast and slow forms, and `test_sched.overrun_logged_while_the_earlier_frames_skip_ends_pass`), in the 2-core run of commit 55c86b4 | `make ci` (`ci-test-bc`) |
 | line and branch coverage of the bus controller's RTL | 90 % | 98.2 % of 1,332 points after the listed exclusions; 143 of 143 test-plan cover points | `make coverage` |
 | formal properties | proved | 36 proved by k-induction, 1 bounded to 18 clocks, and their SVA twins pass on the simulator | `make formal` |
 | mutants | every one killed, at most two waived | 26 killed, each by the one test case its row names, 2 proved equivalent (9, 22), 2 waived (21, 32) | `make mutants` |
@@ -487,7 +486,7 @@ The five latest paths of `make synth` at the slow corner:
 | clocks from a superseding command word leaving the decoder to idle pins on the other bus, 70 cases | at most two | worst 1 clock | `make test-rt-supersede` |
 | RT-RT decision, transmitting RT's status at `Q` and at `Q + 1`, `RTRT_TIMEOUT` 256 to 8191 | exact to one clock | exact in 12 cases | `make test-rt-rtrt` |
 | word errors of RT words with every zero crossing moved by up to ±120 ns | 0 | 0 in 1,188 words | `make test-rt-jitter` |
-| top-level tests of the remote terminal, with the random regression on three seeds | all pass | 70 passed, 0 failed in 20 runs of 18 modules, with 1 listed known failure (`test_rt_stuck.receive_into_stuck_bus_a`), in the `.ci/run` of commit dcc2a83 | `make ci` (`ci-test-rt`) |
+| top-level tests of the remote terminal, with the random regression on three seeds | all pass | 71 passed, 0 failed in 20 runs of 18 modules, in the 2-core run of commit 55c86b4 | `make ci` (`ci-test-rt`) |
 | constrained-random regression against the model, three seeds of 20 rounds | no mismatch | 223 messages, 0 mismatches | `make test-rt-random` |
 | the same, many seeds outside CI | no mismatch | seeds 4000 to 4015 of 30 rounds on the final RTL: 2,194 messages, 13 seeds clean, 3 seeds with 11 mismatches, all three traced to the model (an RT-RT receive ended at `Q` rather than a delivery time later, and a ring pointer cut at a message start), fixed, and those three seeds rerun clean (411 messages); the other 13 were not rerun with the fixed model | `make rt-soak` |
 | illegal-command table, all 4,096 bits against the model | all pass | 8 of 8 shares of 512 bits passed | `make rt-illegal-sweep` |
@@ -550,7 +549,6 @@ unless a row says otherwise.
 | Decoder weaknesses found by reasoning and not measured | one filtered pulse of 4 or more clocks inside a word can move the grid by up to 8 clocks; a bit with no mid-bit crossing whose next crossing is also early by the full limit, and a parity bit with no mid-bit crossing followed by a contiguous word, are not flagged as Manchester errors (the parity check still applies) |
 | The decoder jitter patterns use idle gaps of 24 clocks and more, and the bus controller's patterned RT replies give every word's mid-sync crossing the status word's displacement | shorter gaps merge the holds of two responses, which the decoder testbench does not model, and the common displacement keeps the model's `S`, end and `P2` on its 1280-clock grid |
 | A response whose sync begins more than 178 clocks after an onset, on a line that has stayed active since, holds a start only from its sync confirmation, so a start can overlap its first 170 or so clocks | noise that outlasts the decision time must not hold a retry (`test_retry.noise_on_failed_bus_leaves_retry_at_timeout_plus_gap`), so the hold cannot last while the line is active; the bound is 185 clocks for a crossing at the pins and 178 for one taken through a low-low stretch, which the decoder takes up to 7 clocks late; the specification states the bound |
-| The bus controller's and remote terminal's steps of `make ci` took 35.7 minutes and 70.0 processor-minutes on 2 cores of this machine at commit dcc2a83, over their share of 30 minutes and 60 processor-minutes | the same steps of d1964c2, which took 19.4 minutes and 37.4 processor-minutes when they were first measured, take 61.1 processor-minutes on this machine today (`make ci` on 4 cores), and the tests added since add 8.9; no speed-up was made in this release, so the share is not met on this machine |
 | `rst_ni` low across only one rising edge is outside the specifications: a held AXI response is still delivered after such a reset, and the decoder filter's `ChangeMatchesLine_A` fires | the reset synchronizer then gives an internal reset of one clock that begins after `rst_ni` has risen; the specifications require at least two edges |
 | The fail-safe of either block cannot trip through the ports | the minimum (43,520 clocks) exceeds the longest legal transmission (42,240 clocks), so their tests force a lower value on an internal net |
 | The timing of reset assertion against the RAM macro is not shown by any test | the internal reset is asserted synchronously by design; RTL simulation cannot show setup and hold of an asynchronous input |
